@@ -1,0 +1,1 @@
+rtl/axi/shr_axi.sv

@@ -1,0 +1,10 @@
+rtl/common/shr_pkg.sv
+rtl/common/shr_fp_pkg.sv
+rtl/common/shr_exp2_table_pkg.sv
+rtl/common/shr_fp32_add.sv
+rtl/common/shr_lane_mul.sv
+rtl/common/shr_fp32_mul.sv
+rtl/common/shr_ram_1p.sv
+rtl/common/shr_clock_gate.sv
+rtl/common/shr_reset_sync.sv
+rtl/common/shr_fifo.sv

@@ -1,0 +1,2 @@
+package shr_exp2_table_pkg;
+endpackage

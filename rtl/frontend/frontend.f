@@ -1,0 +1,1 @@
+rtl/frontend/shr_frontend.sv

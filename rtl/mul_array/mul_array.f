@@ -1,0 +1,1 @@
+rtl/mul_array/shr_mul_array.sv

@@ -1,0 +1,1 @@
+rtl/output/shr_output.sv

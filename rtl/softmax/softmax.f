@@ -1,0 +1,1 @@
+rtl/softmax/shr_softmax.sv

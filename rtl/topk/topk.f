@@ -1,0 +1,1 @@
+rtl/topk/shr_topk.sv

@@ -1,0 +1,1 @@
+rtl/walker/shr_walker.sv
