@@ -14,7 +14,7 @@ TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 
-.PHONY: all lint test elab clean $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: all lint test elab model clean $(UNIT_TESTS) $(TOP_TESTS)
 
 all: lint test elab
 
@@ -26,3 +26,16 @@ lint:
 
 clean:
 	rm -rf $(BUILD)
+
+# MODEL CHECKING (outside CI)
+MODELS := read_stream append_hazard
+
+model: $(addprefix $(BUILD)/model/,$(addsuffix .log,$(MODELS)))
+
+$(BUILD)/model/%.log: model/%.m
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c $<
+	cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	$(BUILD)/model/$* > $@ 2>&1 || (tail -40 $@; exit 1)
+	@grep -q "No error found" $@ || (tail -40 $@; exit 1)
+	@grep -E "states, .* rules fired" $@
