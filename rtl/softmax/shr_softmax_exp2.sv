@@ -1,0 +1,328 @@
+// Pipelined base-2 exponential of an FP32 value by table and polynomial, ten cycles from input to result.
+module shr_softmax_exp2
+  import shr_pkg::*;
+  import shr_exp2_table_pkg::*;
+(
+    input  logic  clk,
+    input  logic  rst_n,
+    input  logic  in_valid,   // operands load only with this
+    input  fp32_t in_x,
+    output logic  out_valid,  // ten cycles after in_valid
+    output fp32_t out_result
+);
+
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned FRAC_W = 23;
+  localparam int unsigned SIG_W = FRAC_W + 1;
+  localparam int unsigned BIAS = 127;
+  localparam int unsigned FIXED_W = 32;  // X = floor(x * 2^23), signed
+  localparam int unsigned MAG_W = FIXED_W - 1;
+  localparam int unsigned WIDE_W = MAG_W + SIG_W;  // shifted significand with the bits below 2^-23
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned N_W = EXP_W + 1;  // signed integer part, -127 to 127
+  localparam int unsigned INDEX_W = 6;
+  localparam int unsigned REM_W = 17;
+  localparam int unsigned U_W = 24;
+  localparam int unsigned U_HALF_W = U_W / 2;
+  localparam int unsigned SQUARE_W = 2 * U_W;
+  localparam int unsigned SQUARE_SHIFT = 31;
+  localparam int unsigned W_W = 31;
+  localparam int unsigned M_W = 32;
+  localparam int unsigned M_SHIFT = 30;
+  localparam int unsigned PART_W = 16;
+  localparam int unsigned BIASED_W = EXP_W + 3;  // signed, holds underflow and overflow
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+
+  // round(ln 2 * 2^32), split for two 17 x 16 products
+  localparam logic [31:0] LN2 = 32'd2977044472;
+  localparam int unsigned LN2_SHIFT = 25;
+
+  // Range limits: exponents of 128 and 64, and 127 = 1.984375 * 2^6
+  localparam logic [EXP_W-1:0] EXP_OF_128 = EXP_W'(BIAS + 7);
+  localparam logic [EXP_W-1:0] EXP_OF_64 = EXP_W'(BIAS + 6);
+  localparam logic [FRAC_W-1:0] FRAC_OF_127 = 23'h7e_0000;  // 127 = 1.984375 * 2^6
+
+  typedef enum logic [1:0] {
+    SPECIAL_NONE,
+    SPECIAL_NAN,
+    SPECIAL_INF,
+    SPECIAL_ZERO
+  } special_e;
+
+  // VALID CHAIN
+  localparam int unsigned STAGES = 10;
+  logic [STAGES:1] valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid <= '0;
+    else if (in_valid || valid != '0) valid <= {valid[STAGES-1:1], in_valid};
+  end
+
+  // STAGE 1: RANGE AND ALIGNMENT
+  logic                     in_sign;
+  logic        [ EXP_W-1:0] in_exponent;
+  logic        [ SIG_W-1:0] in_significand;
+  special_e                 in_special;
+  logic signed [   EXP_W:0] in_scale;  // exponent of x * 2^23 applied to the 24-bit significand
+  logic        [   EXP_W:0] in_left;
+  logic        [WIDE_W-1:0] in_wide;
+
+  assign in_sign = in_x[31];
+  assign in_exponent = in_x[30:23];
+  assign in_significand = {1'b1, in_x[FRAC_W-1:0]};
+  assign in_scale = $signed({1'b0, in_exponent}) - (EXP_W + 1)'(BIAS);
+
+  always_comb begin
+    if (in_exponent == EXP_MAX && in_x[FRAC_W-1:0] != '0) in_special = SPECIAL_NAN;
+    else if (!in_sign && in_exponent >= EXP_OF_128) in_special = SPECIAL_INF;
+    else if (in_sign && (in_exponent > EXP_OF_64 ||
+                         (in_exponent == EXP_OF_64 && in_x[FRAC_W-1:0] > FRAC_OF_127)))
+      in_special = SPECIAL_ZERO;
+    else in_special = SPECIAL_NONE;
+  end
+
+  // The significand lands with 2^0 of X at bit SIG_W, and bits below it feed the floor.
+  always_comb begin
+    in_left = in_scale + (EXP_W + 1)'(SIG_W);
+    if (in_exponent == '0 || in_left[EXP_W]) in_wide = '0;
+    else in_wide = WIDE_W'(in_significand) << in_left[SHIFT_W-1:0];
+  end
+
+  logic                 sign_s1;
+  logic                 tiny_s1;  // nonzero, but below 2^-23 after scaling
+  logic     [MAG_W-1:0] magnitude_s1;
+  logic                 sticky_s1;
+  special_e             special_s1;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      sign_s1 <= in_sign;
+      tiny_s1 <= in_exponent != '0 && in_left[EXP_W];
+      magnitude_s1 <= in_wide[WIDE_W-1:SIG_W];
+      sticky_s1 <= in_wide[SIG_W-1:0] != '0;
+      special_s1 <= in_special;
+    end
+  end
+
+  // STAGE 2: FLOOR AND SPLIT
+  logic [FIXED_W-1:0] fixed_s1;
+  logic               round_down_s1;
+
+  assign round_down_s1 = sticky_s1 || tiny_s1;
+  assign fixed_s1 = sign_s1 ? ~{1'b0, magnitude_s1} + FIXED_W'(!round_down_s1) :
+      {1'b0, magnitude_s1};
+
+  logic signed [    N_W-1:0] n_s2;
+  logic        [INDEX_W-1:0] index_s2;
+  logic        [  REM_W-1:0] remainder_s2;
+  special_e                  special_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid[1]) begin
+      n_s2 <= fixed_s1[FIXED_W-1-:N_W];
+      index_s2 <= fixed_s1[FRAC_W-1-:INDEX_W];
+      remainder_s2 <= fixed_s1[REM_W-1:0];
+      special_s2 <= special_s1;
+    end
+  end
+
+  // STAGE 3: REMAINDER TIMES LN 2, AND TABLE
+  logic        [REM_W+PART_W-1:0] ln2_high_s3;
+  logic        [REM_W+PART_W-1:0] ln2_low_s3;
+  logic        [EXP2_TABLE_W-1:0] table_s3;
+  logic signed [         N_W-1:0] n_s3;
+  special_e                       special_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid[2]) begin
+      ln2_high_s3 <= remainder_s2 * LN2[31:PART_W];
+      ln2_low_s3 <= remainder_s2 * LN2[PART_W-1:0];
+      table_s3 <= EXP2_TABLE[index_s2];
+      n_s3 <= n_s2;
+      special_s3 <= special_s2;
+    end
+  end
+
+  // STAGE 4: u
+  // The bits below the shift only carry into the kept ones.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REM_W+2*PART_W-1:0] ln2_product_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ln2_product_s3 = {ln2_high_s3, PART_W'(0)} + (REM_W + 2 * PART_W)'(ln2_low_s3);
+
+  logic        [         U_W-1:0] u_s4;
+  logic        [EXP2_TABLE_W-1:0] table_s4;
+  logic signed [         N_W-1:0] n_s4;
+  special_e                       special_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid[3]) begin
+      u_s4 <= ln2_product_s3[LN2_SHIFT+:U_W];
+      table_s4 <= table_s3;
+      n_s4 <= n_s3;
+      special_s4 <= special_s3;
+    end
+  end
+
+  // STAGE 5: PARTIAL SQUARES
+  logic        [  2*U_HALF_W-1:0] square_high_s5;
+  logic        [  2*U_HALF_W-1:0] square_cross_s5;
+  logic        [  2*U_HALF_W-1:0] square_low_s5;
+  logic        [         U_W-1:0] u_s5;
+  logic        [EXP2_TABLE_W-1:0] table_s5;
+  logic signed [         N_W-1:0] n_s5;
+  special_e                       special_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid[4]) begin
+      square_high_s5 <= u_s4[U_W-1:U_HALF_W] * u_s4[U_W-1:U_HALF_W];
+      square_cross_s5 <= u_s4[U_W-1:U_HALF_W] * u_s4[U_HALF_W-1:0];
+      square_low_s5 <= u_s4[U_HALF_W-1:0] * u_s4[U_HALF_W-1:0];
+      u_s5 <= u_s4;
+      table_s5 <= table_s4;
+      n_s5 <= n_s4;
+      special_s5 <= special_s4;
+    end
+  end
+
+  // STAGE 6: SQUARE
+  // The bits below the shift only carry into the kept ones.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SQUARE_W-1:0] square_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign square_s5 = {square_high_s5, (2 * U_HALF_W)'(0)} +
+      {(U_HALF_W - 1)'(0), square_cross_s5, (U_HALF_W + 1)'(0)} +
+      SQUARE_W'(square_low_s5);
+
+  logic        [SQUARE_W-SQUARE_SHIFT-1:0] square_top_s6;
+  logic        [                  U_W-1:0] u_s6;
+  logic        [         EXP2_TABLE_W-1:0] table_s6;
+  logic signed [                  N_W-1:0] n_s6;
+  special_e                                special_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid[5]) begin
+      square_top_s6 <= square_s5[SQUARE_W-1:SQUARE_SHIFT];
+      u_s6 <= u_s5;
+      table_s6 <= table_s5;
+      n_s6 <= n_s5;
+      special_s6 <= special_s5;
+    end
+  end
+
+  // STAGE 7: w
+  logic        [         W_W-1:0] w_s7;
+  logic        [EXP2_TABLE_W-1:0] table_s7;
+  logic signed [         N_W-1:0] n_s7;
+  special_e                       special_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid[6]) begin
+      w_s7 <= {1'b1, (W_W - 1)'(0)} + W_W'(u_s6) + W_W'(square_top_s6);
+      table_s7 <= table_s6;
+      n_s7 <= n_s6;
+      special_s7 <= special_s6;
+    end
+  end
+
+  // STAGE 8: PARTIAL PRODUCTS OF T x w
+  localparam int unsigned T_HIGH_W = EXP2_TABLE_W - PART_W;
+  localparam int unsigned W_HIGH_W = W_W - PART_W;
+
+  logic        [T_HIGH_W+W_HIGH_W-1:0] product_high_s8;
+  logic        [  T_HIGH_W+PART_W-1:0] product_table_high_s8;
+  logic        [  PART_W+W_HIGH_W-1:0] product_w_high_s8;
+  logic        [         2*PART_W-1:0] product_low_s8;
+  logic signed [              N_W-1:0] n_s8;
+  special_e                            special_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid[7]) begin
+      product_high_s8 <= table_s7[EXP2_TABLE_W-1:PART_W] * w_s7[W_W-1:PART_W];
+      product_table_high_s8 <= table_s7[EXP2_TABLE_W-1:PART_W] * w_s7[PART_W-1:0];
+      product_w_high_s8 <= table_s7[PART_W-1:0] * w_s7[W_W-1:PART_W];
+      product_low_s8 <= table_s7[PART_W-1:0] * w_s7[PART_W-1:0];
+      n_s8 <= n_s7;
+      special_s8 <= special_s7;
+    end
+  end
+
+  // STAGE 9: M
+  localparam int unsigned PRODUCT_W = EXP2_TABLE_W + W_W;
+
+  // The bits below the shift only carry into the kept ones.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] product_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign product_s8 = {product_high_s8, (2 * PART_W)'(0)} +
+      (PRODUCT_W'(product_table_high_s8) << PART_W) +
+      (PRODUCT_W'(product_w_high_s8) << PART_W) +
+      PRODUCT_W'(product_low_s8);
+
+  logic        [M_W-1:0] m_s9;
+  logic signed [N_W-1:0] n_s9;
+  special_e              special_s9;
+
+  always_ff @(posedge clk) begin
+    if (valid[8]) begin
+      m_s9 <= product_s8[M_SHIFT+:M_W];
+      n_s9 <= n_s8;
+      special_s9 <= special_s8;
+    end
+  end
+
+  // STAGE 10: ROUND TO FP32
+  // M lies in [2^30, 2^32), so its leading one is bit 31 or bit 30.
+  localparam int unsigned LOW_W = M_W - SIG_W;
+
+  logic                       top_s9;
+  logic        [   SIG_W-1:0] significand_s9;
+  logic        [   LOW_W-1:0] low_s9;
+  logic                       guard_s9;
+  logic                       sticky_s9;
+  logic                       round_up_s9;
+  logic        [     SIG_W:0] rounded_s9;
+  logic signed [BIASED_W-1:0] biased_s9;
+  fp32_t                      result_s9;
+
+  always_comb begin
+    top_s9 = m_s9[M_W-1];
+    if (top_s9) begin
+      significand_s9 = m_s9[M_W-1-:SIG_W];
+      low_s9 = m_s9[LOW_W-1:0];
+    end else begin
+      significand_s9 = m_s9[M_W-2-:SIG_W];
+      low_s9 = {m_s9[LOW_W-2:0], 1'b0};
+    end
+    guard_s9 = low_s9[LOW_W-1];
+    sticky_s9 = low_s9[LOW_W-2:0] != '0;
+    round_up_s9 = guard_s9 && (sticky_s9 || significand_s9[0]);
+    rounded_s9 = {1'b0, significand_s9} + (SIG_W + 1)'(round_up_s9);
+    biased_s9 = BIASED_W'(n_s9) + BIASED_W'(BIAS) + BIASED_W'(top_s9) +
+        BIASED_W'(rounded_s9[SIG_W]);
+    case (special_s9)
+      SPECIAL_NAN:  result_s9 = FP32_QNAN;
+      SPECIAL_INF:  result_s9 = {1'b0, EXP_MAX, FRAC_W'(0)};
+      SPECIAL_ZERO: result_s9 = '0;
+      default: begin
+        if (biased_s9 <= 0) result_s9 = '0;
+        else if (biased_s9 >= $signed(BIASED_W'(EXP_MAX))) result_s9 = {1'b0, EXP_MAX, FRAC_W'(0)};
+        // a carry out of the significand leaves it at zero, which is 1.0 at the new exponent
+        else
+          result_s9 = {1'b0, biased_s9[EXP_W-1:0], rounded_s9[FRAC_W-1:0]};
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid[9]) begin
+      out_result <= result_s9;
+    end
+  end
+
+  assign out_valid = valid[STAGES];
+
+endmodule
