@@ -80,7 +80,8 @@ to 8 beats, and never crosses a 512-byte boundary. ``axcache`` is 4'b0011 and
 follow its AW in order. Read IDs are the reorder-buffer slot numbers (0 to 63).
 Up to 64 reads can be outstanding. The block accepts R beats of different IDs
 in any order and interleaved, and always keeps ``bready`` high. ``rready``
-falls only for a few cycles when the reorder buffer's write skid buffer is full.
+falls only for a few cycles, one beat before a write skid buffer of the reorder
+buffer could overflow.
 
 Reset
 ~~~~~
@@ -198,9 +199,10 @@ bits read zero and ignore writes.
    * - 0x058
      - ``ERR_INFO``
      - RW
-     - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (job tag),
-       [11:8] ``SOURCE``: read class or write client (tables below). Any write
-       clears the capture so that the next failure is recorded
+     - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (job tag of
+       a read, 0 for a write), [11:8] ``SOURCE``: read class or write client
+       (tables below). Any write clears the capture so that the next failure
+       is recorded
    * - 0x05C
      - ``FATAL_INFO``
      - RO

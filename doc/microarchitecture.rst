@@ -148,11 +148,19 @@ Attend data path
   (32 channels × 4 heads). Lanes of inactive heads never load. A masked token's
   V beats load nothing and give a ``product_t`` with ``skip``. The first
   token's beats of each page carry ``rescale`` and the page's shifts.
+* Masked tokens and heads at or past H get probability +0. Inactive heads
+  get shift 0 and sum +0.
 * The end marker passes through the array to the softmax unit (as a
   ``logit_t`` with ``end_marker``) and to the output unit (as a
   ``product_t`` with ``end_marker``), each in order with the job's data. On
   the marker the softmax unit sends the job's sums (``sums_t``) to the output
   unit, which takes them when it meets the marker in its product stream.
+* On a marker with a nonzero status the softmax unit sends the sums of the
+  pages completed before it, which the output unit discards. If a page of
+  that job is still offered to the array, the softmax unit withdraws it
+  (``softmax_mul_prob_valid`` falls without ready). This is the one exception
+  to the valid-ready rule, and it is safe because the array takes no beat of
+  a failed job after its first error beat.
 * On a marker with status 0 the output unit forms the reciprocals, writes the
   output and reports ``done`` after the last B response, with the write status
   if one failed. On a nonzero status it reports ``done`` at once.
