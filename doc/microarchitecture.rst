@@ -159,8 +159,10 @@ Attend data path
   pages completed before it, which the output unit discards. If a page of
   that job is still offered to the array, the softmax unit withdraws it
   (``softmax_mul_prob_valid`` falls without ready). This is the one exception
-  to the valid-ready rule, and it is safe because the array takes no beat of
-  a failed job after its first error beat.
+  to the valid-ready rule. From the job's first error beat, or its end marker
+  with a nonzero status, until the next job with that tag starts, the array
+  also takes and discards any page offered for the job. Either way the page
+  leaves the offer and later jobs cannot stall behind it.
 * On a marker with status 0 the output unit forms the reciprocals, writes the
   output and reports ``done`` after the last B response, with the write status
   if one failed. On a nonzero status it reports ``done`` at once.
