@@ -11,4 +11,208 @@ module shr_fp32_add
     output fp32_t out_sum
 );
 
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned FRAC_W = 23;
+  localparam int unsigned SIG_W = FRAC_W + 1;
+  localparam int unsigned EXT_W = SIG_W + 3;  // significand, guard, round, sticky
+  localparam int unsigned SUM_W = EXT_W + 1;  // with carry
+  localparam int unsigned ALIGN_W = 32;  // bits that a right shift can push out
+  localparam int unsigned SHIFT_W = $clog2(ALIGN_W);
+  localparam int unsigned LZ_W = $clog2(SUM_W + 1);
+  localparam int unsigned NORM_EXP_W = EXP_W + 2;  // signed, holds underflow and overflow
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+
+  // OPERAND FLOPS
+  logic  valid_s0;
+  fp32_t a_s0;
+  fp32_t b_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s0 <= 1'b0;
+    else valid_s0 <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      a_s0 <= in_a;
+      b_s0 <= in_b;
+    end
+  end
+
+  // STAGE 1: CLASSIFY
+  logic a_zero_s0;
+  logic b_zero_s0;
+  logic a_inf_s0;
+  logic b_inf_s0;
+  logic a_nan_s0;
+  logic b_nan_s0;
+  logic [SIG_W-1:0] a_sig_s0;
+  logic [SIG_W-1:0] b_sig_s0;
+  logic subtract_s0;
+
+  always_comb begin
+    a_zero_s0 = a_s0[30:23] == '0;
+    b_zero_s0 = b_s0[30:23] == '0;
+    a_inf_s0 = a_s0[30:23] == EXP_MAX && a_s0[22:0] == '0;
+    b_inf_s0 = b_s0[30:23] == EXP_MAX && b_s0[22:0] == '0;
+    a_nan_s0 = a_s0[30:23] == EXP_MAX && a_s0[22:0] != '0;
+    b_nan_s0 = b_s0[30:23] == EXP_MAX && b_s0[22:0] != '0;
+    a_sig_s0 = a_zero_s0 ? '0 : {1'b1, a_s0[22:0]};
+    b_sig_s0 = b_zero_s0 ? '0 : {1'b1, b_s0[22:0]};
+    subtract_s0 = a_s0[31] ^ b_s0[31];
+  end
+
+  // STAGE 1: SWAP ON EXPONENT
+  logic [EXP_W:0] a_minus_b_s0;
+  logic [EXP_W-1:0] b_minus_a_s0;
+  logic swap_s0;
+  logic [EXP_W-1:0] big_exp_s0;
+  logic big_sign_s0;
+  logic [SIG_W-1:0] big_sig_s0;
+  logic [SIG_W-1:0] small_sig_s0;
+  logic [SHIFT_W-1:0] shift_s0;
+
+  always_comb begin
+    a_minus_b_s0 = {1'b0, a_s0[30:23]} - {1'b0, b_s0[30:23]};
+    b_minus_a_s0 = b_s0[30:23] - a_s0[30:23];
+    swap_s0 = a_minus_b_s0[EXP_W];
+    big_exp_s0 = swap_s0 ? b_s0[30:23] : a_s0[30:23];
+    big_sign_s0 = swap_s0 ? b_s0[31] : a_s0[31];
+    big_sig_s0 = swap_s0 ? b_sig_s0 : a_sig_s0;
+    small_sig_s0 = swap_s0 ? a_sig_s0 : b_sig_s0;
+    if (swap_s0) shift_s0 = b_minus_a_s0[EXP_W-1:SHIFT_W] != '0 ? '1 : b_minus_a_s0[SHIFT_W-1:0];
+    else shift_s0 = a_minus_b_s0[EXP_W-1:SHIFT_W] != '0 ? '1 : a_minus_b_s0[SHIFT_W-1:0];
+  end
+
+  // STAGE 1: ALIGN
+  // Everything shifted below the round bit is ORed into the sticky bit.
+  logic [EXT_W+ALIGN_W-1:0] small_wide_s0;
+  logic [EXT_W-1:0] small_aligned_s0;
+  logic [EXT_W-1:0] big_ext_s0;
+  logic [EXT_W-1:0] small_ext_s0;
+
+  always_comb begin
+    small_ext_s0 = {small_sig_s0, 3'b000};
+    big_ext_s0 = {big_sig_s0, 3'b000};
+    small_wide_s0 = {small_ext_s0, {ALIGN_W{1'b0}}} >> shift_s0;
+    small_aligned_s0 = {
+      small_wide_s0[EXT_W+ALIGN_W-1:ALIGN_W+1],
+      small_wide_s0[ALIGN_W] | (small_wide_s0[ALIGN_W-1:0] != '0)
+    };
+  end
+
+  // STAGE 1: ADD
+  // A negative difference needs equal exponents, so no bits were shifted out and the reverse
+  // subtraction of the unshifted significands gives its magnitude without a negate stage.
+  logic [SUM_W-1:0] main_sum_s0;
+  logic [SUM_W-1:0] reverse_sum_s0;
+  logic negative_s0;
+  logic [SUM_W-1:0] magnitude_s0;
+
+  always_comb begin
+    if (subtract_s0) main_sum_s0 = {1'b0, big_ext_s0} - {1'b0, small_aligned_s0};
+    else main_sum_s0 = {1'b0, big_ext_s0} + {1'b0, small_aligned_s0};
+    reverse_sum_s0 = {1'b0, small_ext_s0} - {1'b0, big_ext_s0};
+    negative_s0 = subtract_s0 && main_sum_s0[SUM_W-1];
+    magnitude_s0 = negative_s0 ? reverse_sum_s0 : main_sum_s0;
+  end
+
+  // STAGE 1 FLOPS
+  logic valid_s1;
+  logic [SUM_W-1:0] magnitude_s1;
+  logic [EXP_W-1:0] exp_s1;
+  logic sign_s1;
+  logic zero_sign_s1;
+  logic nan_s1;
+  logic inf_s1;
+  logic inf_sign_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s1 <= 1'b0;
+    else valid_s1 <= valid_s0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      magnitude_s1 <= magnitude_s0;
+      exp_s1 <= big_exp_s0;
+      sign_s1 <= big_sign_s0 ^ negative_s0;
+      zero_sign_s1 <= a_s0[31] & b_s0[31];
+      nan_s1 <= a_nan_s0 || b_nan_s0 || (a_inf_s0 && b_inf_s0 && subtract_s0);
+      inf_s1 <= a_inf_s0 || b_inf_s0;
+      inf_sign_s1 <= a_inf_s0 ? a_s0[31] : b_s0[31];
+    end
+  end
+
+  // STAGE 2: SHORT SHIFT AND ROUND
+  // A sum with its leading one at bit 27, 26 or 25 shifts by at most two places and may
+  // need rounding. A longer shift only follows a subtraction of operands whose exponents
+  // differ by one or less, which is exact, so that path skips the rounder.
+  logic [SUM_W-2:0] short_s1;  // below the leading one
+  logic signed [NORM_EXP_W-1:0] short_exp_s1;
+  logic signed [NORM_EXP_W-1:0] short_exp_up_s1;
+  logic [FRAC_W:0] frac_up_s1;
+  logic round_up_s1;
+
+  always_comb begin
+    if (magnitude_s1[SUM_W-1]) begin
+      short_s1 = magnitude_s1[SUM_W-2:0];
+      short_exp_s1 = $signed({2'b00, exp_s1}) + 1;
+      short_exp_up_s1 = $signed({2'b00, exp_s1}) + 2;
+    end else if (magnitude_s1[SUM_W-2]) begin
+      short_s1 = {magnitude_s1[SUM_W-3:0], 1'b0};
+      short_exp_s1 = $signed({2'b00, exp_s1});
+      short_exp_up_s1 = $signed({2'b00, exp_s1}) + 1;
+    end else begin
+      short_s1 = {magnitude_s1[SUM_W-4:0], 2'b00};
+      short_exp_s1 = $signed({2'b00, exp_s1}) - 1;
+      short_exp_up_s1 = $signed({2'b00, exp_s1});
+    end
+    round_up_s1 = short_s1[3] && (short_s1[2:0] != '0 || short_s1[4]);
+    frac_up_s1  = {1'b0, short_s1[SUM_W-2-:FRAC_W]} + 1'b1;
+  end
+
+  // STAGE 2: LONG SHIFT
+  logic [LZ_W-1:0] leading_zeros_s1;
+  logic [SUM_W-1:0] long_s1;
+  logic signed [NORM_EXP_W-1:0] long_exp_s1;
+
+  always_comb begin
+    leading_zeros_s1 = LZ_W'(SUM_W);
+    for (int unsigned bit_index = 0; bit_index < SUM_W; bit_index++) begin
+      if (magnitude_s1[bit_index]) leading_zeros_s1 = LZ_W'(SUM_W - 1 - bit_index);
+    end
+    long_s1 = magnitude_s1 << leading_zeros_s1;
+    long_exp_s1 = $signed({2'b00, exp_s1}) + 1 -
+        $signed({{(NORM_EXP_W - LZ_W) {1'b0}}, leading_zeros_s1});
+  end
+
+  // STAGE 2: PACK
+  logic long_shift_s1;
+  logic [FRAC_W-1:0] frac_s1;
+  logic signed [NORM_EXP_W-1:0] final_exp_s1;
+
+  always_comb begin
+    long_shift_s1 = magnitude_s1[SUM_W-1-:3] == '0;
+    if (long_shift_s1) begin
+      frac_s1 = long_s1[SUM_W-2-:FRAC_W];
+      final_exp_s1 = long_exp_s1;
+    end else if (round_up_s1) begin
+      frac_s1 = frac_up_s1[FRAC_W-1:0];
+      final_exp_s1 = frac_up_s1[FRAC_W] ? short_exp_up_s1 : short_exp_s1;
+    end else begin
+      frac_s1 = short_s1[SUM_W-2-:FRAC_W];
+      final_exp_s1 = short_exp_s1;
+    end
+    if (nan_s1) out_sum = FP32_QNAN;
+    else if (inf_s1) out_sum = {inf_sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
+    else if (!long_s1[SUM_W-1]) out_sum = {zero_sign_s1, 31'd0};
+    else if (final_exp_s1 <= 0) out_sum = {sign_s1, 31'd0};
+    else if (final_exp_s1 >= $signed({2'b00, EXP_MAX}))
+      out_sum = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
+    else out_sum = {sign_s1, final_exp_s1[EXP_W-1:0], frac_s1};
+  end
+
+  assign out_valid = valid_s1;
+
 endmodule

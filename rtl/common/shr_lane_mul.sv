@@ -4,11 +4,109 @@ module shr_lane_mul
 (
     input  logic  clk,
     input  logic  rst_n,
-    input  logic  in_valid,     // operands load only with this
+    input  logic  in_valid,    // operands load only with this
     input  bf16_t in_stream,
-    input  fp32_t in_coeff,     // a BF16 coefficient is given as {bf16, 16'h0}
-    output logic  out_valid,    // two cycles after in_valid
+    input  fp32_t in_coeff,    // a BF16 coefficient is given as {bf16, 16'h0}
+    output logic  out_valid,   // two cycles after in_valid
     output fp32_t out_product
 );
+
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned FRAC_W = 23;
+  localparam int unsigned STREAM_SIG_W = 8;
+  localparam int unsigned COEFF_SIG_W = FRAC_W + 1;
+  localparam int unsigned PRODUCT_W = STREAM_SIG_W + COEFF_SIG_W;
+  localparam int unsigned NORM_EXP_W = EXP_W + 2;
+  localparam int unsigned BIAS = 127;
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+
+  // OPERAND FLOPS
+  logic  valid_s0;
+  bf16_t stream_s0;
+  fp32_t coeff_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s0 <= 1'b0;
+    else valid_s0 <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      stream_s0 <= in_stream;
+      coeff_s0  <= in_coeff;
+    end
+  end
+
+  // STAGE 1: CLASSIFY AND MULTIPLY
+  logic stream_zero_s0;
+  logic coeff_zero_s0;
+  logic stream_inf_s0;
+  logic coeff_inf_s0;
+  logic stream_nan_s0;
+  logic coeff_nan_s0;
+  logic [PRODUCT_W-1:0] product_s0;
+  logic signed [NORM_EXP_W-1:0] exp_sum_s0;
+
+  always_comb begin
+    stream_zero_s0 = stream_s0[14:7] == '0;
+    coeff_zero_s0 = coeff_s0[30:23] == '0;
+    stream_inf_s0 = stream_s0[14:7] == EXP_MAX && stream_s0[6:0] == '0;
+    coeff_inf_s0 = coeff_s0[30:23] == EXP_MAX && coeff_s0[22:0] == '0;
+    stream_nan_s0 = stream_s0[14:7] == EXP_MAX && stream_s0[6:0] != '0;
+    coeff_nan_s0 = coeff_s0[30:23] == EXP_MAX && coeff_s0[22:0] != '0;
+    product_s0 = {1'b1, stream_s0[6:0]} * {1'b1, coeff_s0[22:0]};
+    exp_sum_s0 = $signed({2'b00, stream_s0[14:7]}) + $signed({2'b00, coeff_s0[30:23]}) -
+        $signed(NORM_EXP_W'(BIAS));
+  end
+
+  // STAGE 1 FLOPS
+  logic valid_s1;
+  logic [PRODUCT_W-1:0] product_s1;
+  logic signed [NORM_EXP_W-1:0] exp_sum_s1;
+  logic sign_s1;
+  logic zero_s1;
+  logic inf_s1;
+  logic nan_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s1 <= 1'b0;
+    else valid_s1 <= valid_s0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      product_s1 <= product_s0;
+      exp_sum_s1 <= exp_sum_s0;
+      sign_s1 <= stream_s0[15] ^ coeff_s0[31];
+      zero_s1 <= stream_zero_s0 || coeff_zero_s0;
+      inf_s1 <= stream_inf_s0 || coeff_inf_s0;
+      nan_s1 <= stream_nan_s0 || coeff_nan_s0 ||
+          (stream_inf_s0 && coeff_zero_s0) || (coeff_inf_s0 && stream_zero_s0);
+    end
+  end
+
+  // STAGE 2: NORMALIZE, ROUND AND PACK
+  logic [PRODUCT_W-1:0] normal_s1;
+  logic signed [NORM_EXP_W-1:0] normal_exp_s1;
+  logic round_up_s1;
+  logic signed [NORM_EXP_W+FRAC_W-1:0] rounded_s1;
+  logic signed [NORM_EXP_W-1:0] rounded_exp_s1;
+
+  always_comb begin
+    normal_s1 = product_s1[PRODUCT_W-1] ? product_s1 : product_s1 << 1;
+    normal_exp_s1 = exp_sum_s1 + $signed({{(NORM_EXP_W - 1) {1'b0}}, product_s1[PRODUCT_W-1]});
+    round_up_s1 = normal_s1[STREAM_SIG_W-1] &&
+        (normal_s1[STREAM_SIG_W-2:0] != '0 || normal_s1[STREAM_SIG_W]);
+    rounded_s1 = {normal_exp_s1, normal_s1[PRODUCT_W-2-:FRAC_W]} + (NORM_EXP_W + FRAC_W)'(round_up_s1);
+    rounded_exp_s1 = rounded_s1[NORM_EXP_W+FRAC_W-1:FRAC_W];
+    if (nan_s1) out_product = FP32_QNAN;
+    else if (inf_s1) out_product = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
+    else if (zero_s1 || rounded_exp_s1 <= 0) out_product = {sign_s1, 31'd0};
+    else if (rounded_exp_s1 >= $signed({2'b00, EXP_MAX}))
+      out_product = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
+    else out_product = {sign_s1, rounded_s1[EXP_W+FRAC_W-1:0]};
+  end
+
+  assign out_valid = valid_s1;
 
 endmodule

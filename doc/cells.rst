@@ -1,0 +1,139 @@
+Common cells
+============
+
+The datapath units share a small set of arithmetic cells and helper functions,
+and every unit uses the same RAM wrapper, FIFO, clock gate and reset
+synchronizer. The arithmetic cells follow the rules of the Shrike-ATTN interface
+specification (section Arithmetic) to the bit: round to nearest even,
+subnormal inputs taken as zero, results below 2^-126 after rounding with an
+unbounded exponent flushed to zero of their sign, overflow to infinity and the
+canonical NaN.
+
+Arithmetic cells
+----------------
+
+Each arithmetic cell has operand flops that load only when ``in_valid`` is
+high, and ``out_valid`` follows ``in_valid`` by the latency in the table. The
+result is combinational from the last internal flop, so the caller registers
+it, for example in an accumulator. An adder result can therefore be fed back
+as an operand one cycle after ``out_valid``, so a sum that is updated every
+three cycles or more closes its loop through one adder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Cell
+     - Latency
+     - Function
+   * - ``shr_fp32_add``
+     - 2
+     - FP32 sum. Stage 1 aligns on the exponent difference and adds; a
+       negative difference of equal exponents takes the reverse subtraction
+       so no negate is needed. Stage 2 has two paths. A sum that needs a
+       shift of two places or less is rounded. A longer shift only follows a
+       subtraction of operands whose exponents differ by one or less, which
+       is exact, so that path counts leading zeros and skips the rounder.
+   * - ``shr_lane_mul``
+     - 2
+     - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
+       rounded once to FP32. A BF16 coefficient given as ``{bf16, 16'h0}``
+       gives an exact product.
+   * - ``shr_fp32_mul``
+     - 3
+     - FP32 × FP32. Stage 1 forms two 24 × 12 partial products, stage 2 adds
+       them, stage 3 rounds the exact product once to FP32 (``out_product``)
+       and once to BF16 (``out_product_bf16``).
+
+A first synthesis at the slow ASAP7 corner with a 2,500 ps clock and 400 ps
+of output delay met timing for all three cells, and synthesis estimated about
+1,100 ps to spare for each if built for speed. The output unit, which feeds
+128 adders back into its accumulators, also met 2,500 ps. These runs were made
+by hand, and no make target repeats them yet.
+
+Helper functions
+----------------
+
+``shr_fp_pkg`` holds combinational functions for the units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Result
+   * - ``fp32_is_nan``, ``fp32_is_inf``, ``fp32_is_zero``, ``fp32_flush``
+     - Classification; a subnormal counts as zero. ``fp32_flush`` turns a
+       subnormal into zero of its sign and a NaN into the canonical NaN
+   * - ``fp32_max``
+     - NaN if either input is NaN, else the larger, with max(+0, −0) = +0
+   * - ``fp32_ranks_above(a, b)``
+     - 1 when a outranks b in the selector's order: NaN below every number,
+       two NaNs equal, +0 equal to −0; 0 on a tie
+   * - ``bf16_to_fp32``, ``fp32_to_bf16``
+     - Widening with subnormal flush; narrowing rounded to nearest even with
+       overflow to infinity
+   * - ``fp32_rescale(x, d)``
+     - x × 2^-d by exponent subtraction, zero of its sign on underflow; zero,
+       infinity and NaN unchanged
+   * - ``fp32_ceil_clamp``
+     - Ceiling as a 10-bit signed integer clamped to [−512, 511]. Infinity
+       clamps; NaN gives −512, so callers must drop NaN first
+   * - ``int_to_fp32``
+     - Exact FP32 value of an integer from −512 to 511
+   * - ``bf16_min``, ``bf16_max``
+     - Append merge: subnormals flushed, canonical NaN if either input is
+       NaN, −0 below +0
+
+Storage and control cells
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Cell
+     - Latency
+     - Function
+   * - ``shr_ram_1p``
+     - 1
+     - One-port RAM. ``rdata`` loads one cycle after a read (``ce`` high,
+       ``we`` low) and holds otherwise. Up to 4,096 bits it is built from
+       flops. Larger arrays map to one ``fakeram7_128x64`` when they fit in
+       128 × 64, else to ``fakeram7_256x256`` macros side by side for up to
+       256 words. Any other size stops elaboration with an error
+   * - ``shr_fifo``
+     - 1
+     - Flop FIFO of ``DEPTH`` ≥ 2 entries with ``count``. ``push_ready`` and
+       ``pop_valid`` come from flops, so a push into a full FIFO waits a
+       cycle even when a pop frees an entry. ``push_ready`` is low in reset
+       and rises on the first edge after it
+   * - ``shr_clock_gate``
+     - 0
+     - Latch on the low phase of ``clk`` holding ``enable`` or
+       ``test_enable``, ANDed with ``clk``
+   * - ``shr_reset_sync``
+     - 2
+     - Two flops, asserted asynchronously and released on the clock
+
+The macro models in ``rtl/macros`` are for simulation only. Their memory
+starts unknown, a read loads ``rd_out`` one cycle later, and a write leaves
+``rd_out`` unchanged.
+
+Verification
+------------
+
+``make test-common`` generates vectors with a Python model written from the
+specification's rules, which works on exact integers and uses no host
+floating point. It covers zeros of both signs, subnormal inputs, infinities,
+NaNs, overflow, ties to even, cancellation and products that round across the
+flush boundary. The testbench streams the vectors through the three
+arithmetic cells with idle cycles between them, checks each result and its
+latency, calls every helper function, and runs random traffic on the FIFO
+(with a reset in mid-traffic) and on three RAM mappings (flops, one small
+macro, two large macros side by side) against simple models. It also checks
+that the gated clock follows the enable held at the rising edge, including an
+enable that changes while the clock is high, and that the synchronized reset
+asserts at once and releases on the second edge. The FIFO carries bound
+assertions on its flags, count and held data. The target runs twice, the
+second time with the FIFO started from random flop values.
