@@ -153,8 +153,9 @@ Attend data path
 * The end marker passes through the array to the softmax unit (as a
   ``logit_t`` with ``end_marker``) and to the output unit (as a
   ``product_t`` with ``end_marker``), each in order with the job's data. On
-  the marker the softmax unit sends the job's sums (``sums_t``) to the output
-  unit, which takes them when it meets the marker in its product stream.
+  every end marker the softmax unit sends the job's sums (``sums_t``) to the
+  output unit, which takes them when it meets the marker in its product
+  stream.
 * On a marker with a nonzero status the softmax unit sends the sums of the
   pages completed before it, which the output unit discards. If a page of
   that job is still offered to the array, the softmax unit withdraws it

@@ -241,13 +241,13 @@ package shr_pkg;
     logic [HEADS-1:0][7:0] shift;
     logic end_marker;
     status_t status;
-    fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] product;
+    fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] products;
   } product_t;
 
   // RUNNING SUMS AT THE END OF A JOB
   typedef struct packed {
     job_t job;
-    fp32_t [HEADS-1:0] sum;
+    fp32_t [HEADS-1:0] totals;
   } sums_t;
 
   // JOB DONE REPORT

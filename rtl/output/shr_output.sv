@@ -67,7 +67,7 @@ module shr_output
   logic [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_valid;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_sum;
 
-  assign beat_products = mul_output_product.product;
+  assign beat_products = mul_output_product.products;
 
   always_comb begin
     for (int unsigned head = 0; head < HEADS; head++) begin
@@ -161,7 +161,7 @@ module shr_output
     end
     if (sums_take) begin
       sums_job <= softmax_output_sums.job;
-      sums <= softmax_output_sums.sum;
+      sums <= softmax_output_sums.totals;
     end
   end
 

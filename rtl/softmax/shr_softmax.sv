@@ -636,7 +636,7 @@ module shr_softmax
 
   always_ff @(posedge clk) begin
     if (sum_marker) begin
-      softmax_output_sums <= '{job: sum_queue_head.job, sum: running_sum};
+      softmax_output_sums <= '{job: sum_queue_head.job, totals: running_sum};
     end
   end
 

@@ -122,7 +122,7 @@ module tb_output;
               beat_products[head][lane] = value;
             end
           end
-          item.beat.product = beat_products;
+          item.beat.products = beat_products;
           products.push_back(item);
         end
         "E": begin
@@ -141,7 +141,7 @@ module tb_output;
           int unsigned after;
           fields = $fscanf(file, "%h %h %h %h %h %h", after, sums.job, totals[0], totals[1],
                            totals[2], totals[3]);
-          sums.sum = totals;
+          sums.totals = totals;
           sums_queue.push_back(sums);
           sums_after.push_back(after);
         end
@@ -339,7 +339,7 @@ module tb_output;
           beat_products[head][lane] = {1'($urandom), 8'd127, 23'($urandom)};
         end
       end
-      item.product = beat_products;
+      item.products = beat_products;
       drive_one(item);
     end
     item = '0;
@@ -347,7 +347,7 @@ module tb_output;
     drive_one(item);
     softmax_output_sums_valid = 1'b1;
     softmax_output_sums.job   = '0;
-    softmax_output_sums.sum   = {HEADS{32'h4080_0000}};
+    softmax_output_sums.totals = {HEADS{32'h4080_0000}};
     @(posedge clk);
     while (!output_softmax_sums_ready) @(posedge clk);
     @(negedge clk);

@@ -178,7 +178,7 @@ module tb_softmax;
             if ($fscanf(file, "%h", value) != 1) $fatal(1, "bad sum in %s", path);
             sum_values[head] = value;
           end
-          expected_sums.push_back('{job: job_t'(field[0]), sum: sum_values});
+          expected_sums.push_back('{job: job_t'(field[0]), totals: sum_values});
         end
         default: $fatal(1, "unknown line kind %s in %s", kind, path);
       endcase
@@ -483,8 +483,8 @@ module tb_softmax;
           fp32_t [HEADS-1:0] got;
           fp32_t [HEADS-1:0] want;
           expected = expected_sums.pop_front();
-          got = softmax_output_sums.sum;
-          want = expected.sum;
+          got = softmax_output_sums.totals;
+          want = expected.totals;
           if (softmax_output_sums !== expected) begin
             failed++;
             $display("sums of job %0d (tag %0d): %08h %08h %08h %08h, expected %08h %08h %08h %08h",
