@@ -2,57 +2,606 @@
 module shr_frontend
   import shr_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // APB4 SUBORDINATE
-    input  logic                                 apb_psel,
-    input  logic                                 apb_penable,
-    input  logic                                 apb_pwrite,
-    input  logic [APB_ADDR_W-1:0]                apb_paddr,
-    input  logic [APB_DATA_W-1:0]                apb_pwdata,
-    input  logic [APB_DATA_W/8-1:0]              apb_pstrb,
-    input  logic [2:0]                           apb_pprot,
-    output logic [APB_DATA_W-1:0]                apb_prdata,
-    output logic                                 apb_pready,
-    output logic                                 apb_pslverr,
-    output logic                                 irq,
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pready,
+    output logic                    apb_pslverr,
+    output logic                    irq,
 
     // DESCRIPTOR READS
-    output logic                                 fe_axi_rd_valid,
-    input  logic                                 axi_fe_rd_ready,
-    output rd_req_t                              fe_axi_rd_req,
-    input  logic                                 axi_fe_beat_valid,
-    output logic                                 fe_axi_beat_ready,
-    input  stream_t                              axi_fe_beat,
+    output logic    fe_axi_rd_valid,
+    input  logic    axi_fe_rd_ready,
+    output rd_req_t fe_axi_rd_req,
+    input  logic    axi_fe_beat_valid,
+    output logic    fe_axi_beat_ready,
+    input  stream_t axi_fe_beat,
 
     // COMPLETION WRITES
-    output logic                                 fe_axi_wr_valid,
-    input  logic                                 axi_fe_wr_ready,
-    output wr_beat_t                             fe_axi_wr,
-    input  logic                                 axi_fe_b_valid,
-    input  resp_t                                axi_fe_b_resp,
+    output logic     fe_axi_wr_valid,
+    input  logic     axi_fe_wr_ready,
+    output wr_beat_t fe_axi_wr,
+    input  logic     axi_fe_b_valid,
+    input  resp_t    axi_fe_b_resp,
 
     // AXI ENGINE STATE
-    input  err_capture_t                         axi_fe_err,
-    output logic                                 fe_axi_err_clear,
-    input  logic                                 axi_fe_busy,
-    input  logic                                 axi_fe_read_beat,
+    input  err_capture_t axi_fe_err,
+    output logic         fe_axi_err_clear,
+    input  logic         axi_fe_busy,
+    input  logic         axi_fe_read_beat,
 
     // JOBS
-    output logic                                 fe_walker_dispatch_valid,
-    input  logic                                 walker_fe_dispatch_ready,
-    output job_t                                 fe_walker_dispatch_job,
-    output job_params_t [JOBS-1:0]               fe_all_job_params,
-    input  logic                                 walker_fe_done_valid,
-    input  done_t                                walker_fe_done,
-    input  logic                                 output_fe_done_valid,
-    input  done_t                                output_fe_done,
-    input  logic                                 walker_fe_pass1,
-    input  logic                                 walker_fe_pass2,
+    output logic                   fe_walker_dispatch_valid,
+    input  logic                   walker_fe_dispatch_ready,
+    output job_t                   fe_walker_dispatch_job,
+    output job_params_t [JOBS-1:0] fe_all_job_params,
+    input  logic                   walker_fe_done_valid,
+    input  done_t                  walker_fe_done,
+    input  logic                   output_fe_done_valid,
+    input  done_t                  output_fe_done,
+    input  logic                   walker_fe_pass1,
+    input  logic                   walker_fe_pass2,
 
     // CLOCK ENABLES
-    output logic [GATED_UNITS-1:0]               fe_top_clock_enable
+    output logic [GATED_UNITS-1:0] fe_top_clock_enable
 );
+
+  import shr_frontend_pkg::*;
+
+  // PPROT is ignored by the register map, and a descriptor beat needs only its
+  // data and error flag because descriptors are the only class delivered here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] unused_pprot;
+  stream_t unused_beat;
+  assign unused_pprot = apb_pprot;
+  assign unused_beat  = axi_fe_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
+  localparam int unsigned DESC_COUNT_W = $clog2(DESC_BUFFER + 1);
+  localparam int unsigned PERF_W = 32;
+
+  function automatic ring_index_t ring_next(input ring_index_t index, input ring_index_t size);
+    return (index == size - 1'b1) ? '0 : index + 1'b1;
+  endfunction
+
+  // REGISTER STATE
+  logic ctrl_enable;
+  halt_state_e halt_state;
+  ring_base_t desc_base;
+  ring_index_t desc_size;
+  ring_index_t desc_head;
+  ring_index_t desc_tail;
+  ring_base_t comp_base;
+  ring_index_t comp_size;
+  ring_index_t comp_head;
+  ring_index_t comp_tail;
+  logic [IRQ_CAUSES-1:0] irq_status;
+  logic [IRQ_CAUSES-1:0] irq_enable;
+  logic fatal_completion;
+  ring_index_t fatal_index;
+  logic [PERF_W-1:0] perf_pass1;
+  logic [PERF_W-1:0] perf_pass2;
+  logic [PERF_W-1:0] perf_read_beats;
+  logic [PERF_W-1:0] perf_jobs;
+
+  // FETCH STATE
+  ring_index_t desc_fetch;  // next descriptor to read
+  ring_index_t desc_arrive;  // descriptor of the next beat
+  logic [DESC_COUNT_W-1:0] desc_inflight;  // requested, beat not yet back
+  logic [DESC_COUNT_W-1:0] held_count;
+  logic held_read;
+  logic held_write;
+  desc_checked_t [DESC_BUFFER-1:0] held_desc;
+  logic checked_valid;
+  desc_checked_t checked;
+  logic [1:0] check_count;
+  logic enable_delayed;  // the clock enables one cycle back
+
+  // JOB TABLE STATE
+  logic [JOB_COUNT_W-1:0] jobs_count;  // taken, record not yet answered
+  logic [JOB_COUNT_W-1:0] jobs_undispatched;
+  logic [JOB_COUNT_W-1:0] jobs_unwritten;
+  job_t job_alloc;
+  job_t job_dispatch;
+  job_t job_write;
+  job_t job_retire;
+  logic [JOBS-1:0] job_runs;  // passed validation
+  logic [JOBS-1:0] job_done;
+  status_t [JOBS-1:0] job_status;
+  job_record_t [JOBS-1:0] job_record;
+  ring_index_t comp_reserve;  // slot after the last reserved one
+  ring_index_t comp_write;  // slot of the next record
+
+  // EVENTS
+  logic busy;
+  logic fetch_allowed;
+  logic fetch_issue;
+  logic beat_take;
+  logic beat_check;
+  logic desc_fatal;
+  logic comp_fatal;
+  logic fatal_event;
+  logic halt_done;
+  logic held_pop;
+  logic take;
+  logic comp_slot_free;
+  logic dispatch_free;
+  logic dispatch_consider;
+  logic record_issue;
+  logic record_b;
+  logic wake;
+
+  // REGISTER VIEW
+  reg_view_t register_view;
+  reg_write_t register_written;
+
+  assign busy = jobs_count != '0 || desc_inflight != '0 || check_count != '0 || held_count != '0;
+
+  always_comb begin
+    register_view.ctrl_enable = ctrl_enable;
+    register_view.busy = busy;
+    register_view.halted = halt_state == HALT_STOPPED;
+    register_view.asleep = fe_top_clock_enable == '0;
+    register_view.in_flight = jobs_count;
+    register_view.desc_base = desc_base;
+    register_view.desc_size = desc_size;
+    register_view.desc_head = desc_head;
+    register_view.desc_tail = desc_tail;
+    register_view.comp_base = comp_base;
+    register_view.comp_size = comp_size;
+    register_view.comp_head = comp_head;
+    register_view.comp_tail = comp_tail;
+    register_view.irq_status = irq_status;
+    register_view.irq_enable = irq_enable;
+    register_view.err = axi_fe_err;
+    register_view.fatal_completion = fatal_completion;
+    register_view.fatal_index = fatal_index;
+    register_view.perf_pass1 = perf_pass1;
+    register_view.perf_pass2 = perf_pass2;
+    register_view.perf_read_beats = perf_read_beats;
+    register_view.perf_jobs = perf_jobs;
+  end
+
+  shr_frontend_apb u_apb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .write_index(apb_pwdata[RING_W-1:0]),
+      .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .view       (register_view),
+      .write      (register_written)
+  );
+
+  // REGISTER WRITES
+  logic write_ctrl;
+  logic write_desc_base_lo;
+  logic write_desc_base_hi;
+  logic write_desc_size;
+  logic write_desc_tail;
+  logic write_comp_base_lo;
+  logic write_comp_base_hi;
+  logic write_comp_size;
+  logic write_comp_head;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_err_info;
+  logic clear_counters;
+  ring_index_t write_index;
+
+  assign write_index = apb_pwdata[RING_W-1:0];
+  assign write_ctrl = register_written.ctrl;
+  assign write_desc_base_lo = register_written.desc_base_lo;
+  assign write_desc_base_hi = register_written.desc_base_hi;
+  assign write_desc_size = register_written.desc_size;
+  assign write_desc_tail = register_written.desc_tail && write_index < desc_size;
+  assign write_comp_base_lo = register_written.comp_base_lo;
+  assign write_comp_base_hi = register_written.comp_base_hi;
+  assign write_comp_size = register_written.comp_size;
+  assign write_comp_head = register_written.comp_head && write_index < comp_size;
+  assign write_irq_status = register_written.irq_status;
+  assign write_irq_enable = register_written.irq_enable;
+  assign write_err_info = register_written.err_info;
+  assign clear_counters = write_ctrl && apb_pwdata[1];
+
+  // CONTROL AND HALT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_enable <= 1'b0;
+      halt_state <= HALT_RUN;
+      fatal_completion <= 1'b0;
+      fatal_index <= '0;
+    end else begin
+      if (halt_done) ctrl_enable <= 1'b0;
+      else if (write_ctrl) ctrl_enable <= apb_pwdata[0];
+
+      unique case (halt_state)
+        HALT_RUN: if (fatal_event) halt_state <= HALT_DRAIN;
+        HALT_DRAIN: if (halt_done) halt_state <= HALT_STOPPED;
+        HALT_STOPPED: if (write_ctrl && apb_pwdata[0]) halt_state <= HALT_RUN;
+        default: halt_state <= HALT_RUN;
+      endcase
+
+      if (fatal_event && halt_state == HALT_RUN) begin
+        fatal_completion <= comp_fatal;
+        fatal_index <= comp_fatal ? comp_tail : desc_arrive;
+      end
+    end
+  end
+
+  // A completion error takes precedence when both fatal causes meet.
+  assign desc_fatal  = beat_take && axi_fe_beat.error && halt_state == HALT_RUN;
+  assign comp_fatal  = record_b && axi_fe_b_resp != RESP_OKAY;
+  assign fatal_event = (desc_fatal || comp_fatal) && halt_state == HALT_RUN;
+  assign halt_done   = halt_state == HALT_DRAIN && jobs_count == '0 && desc_inflight == '0;
+
+  // RING REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_base  <= '0;
+      desc_size  <= '0;
+      desc_head  <= '0;
+      desc_tail  <= '0;
+      comp_base  <= '0;
+      comp_size  <= '0;
+      comp_head  <= '0;
+      comp_tail  <= '0;
+      irq_enable <= '0;
+    end else begin
+      if (write_desc_base_lo) desc_base[31:RING_BASE_LSB] <= apb_pwdata[31:RING_BASE_LSB];
+      if (write_desc_base_hi) desc_base[ADDR_W-1:32] <= apb_pwdata[7:0];
+      if (write_comp_base_lo) comp_base[31:RING_BASE_LSB] <= apb_pwdata[31:RING_BASE_LSB];
+      if (write_comp_base_hi) comp_base[ADDR_W-1:32] <= apb_pwdata[7:0];
+      if (write_irq_enable) irq_enable <= apb_pwdata[IRQ_CAUSES-1:0];
+
+      if (write_desc_size) begin
+        desc_size <= write_index;
+        desc_head <= '0;
+        desc_tail <= '0;
+      end else begin
+        if (take) desc_head <= ring_next(desc_head, desc_size);
+        if (write_desc_tail) desc_tail <= write_index;
+      end
+
+      if (write_comp_size) begin
+        comp_size <= write_index;
+        comp_head <= '0;
+        comp_tail <= '0;
+      end else begin
+        if (write_comp_head) comp_head <= write_index;
+        if (record_b) comp_tail <= ring_next(comp_tail, comp_size);
+      end
+    end
+  end
+
+  // INTERRUPT
+  logic [IRQ_CAUSES-1:0] irq_set;
+  logic [IRQ_CAUSES-1:0] irq_clear;
+  logic [IRQ_CAUSES-1:0] irq_status_next;
+  logic [IRQ_CAUSES-1:0] irq_enable_next;
+  logic retire_irq;
+
+  assign retire_irq = job_record[job_retire].irq;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_DONE] = record_b && !comp_fatal && retire_irq;
+    irq_set[IRQ_ERROR] = record_b && !comp_fatal && job_status[job_retire] != STATUS_OK;
+    irq_set[IRQ_FATAL] = halt_done;
+    irq_clear = write_irq_status ? apb_pwdata[IRQ_CAUSES-1:0] : '0;
+    irq_status_next = (irq_status & ~irq_clear) | irq_set;
+    irq_enable_next = write_irq_enable ? apb_pwdata[IRQ_CAUSES-1:0] : irq_enable;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq <= 1'b0;
+    end else begin
+      irq_status <= irq_status_next;
+      irq <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  // ERROR CAPTURE CLEAR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_axi_err_clear <= 1'b0;
+    else fe_axi_err_clear <= write_err_info;
+  end
+
+  // PERFORMANCE COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_pass1 <= '0;
+      perf_pass2 <= '0;
+      perf_read_beats <= '0;
+      perf_jobs <= '0;
+    end else if (clear_counters) begin
+      perf_pass1 <= '0;
+      perf_pass2 <= '0;
+      perf_read_beats <= '0;
+      perf_jobs <= '0;
+    end else begin
+      if (walker_fe_pass1) perf_pass1 <= perf_pass1 + 1'b1;
+      if (walker_fe_pass2) perf_pass2 <= perf_pass2 + 1'b1;
+      if (axi_fe_read_beat) perf_read_beats <= perf_read_beats + 1'b1;
+      if (record_b && !comp_fatal) perf_jobs <= perf_jobs + 1'b1;
+    end
+  end
+
+  // DESCRIPTOR FETCH
+  // A read goes out only when the buffer has room for its beat. desc_used counts
+  // every descriptor from its read until it is taken or dropped, so it equals
+  // the reads under way plus the check stages plus the buffer, kept in one flop
+  // to keep the sum off the issue path.
+  logic [DESC_COUNT_W-1:0] desc_used;
+  logic [DESC_COUNT_W-1:0] desc_inflight_next;
+  logic beat_drop;
+
+  assign fetch_allowed = ctrl_enable && halt_state == HALT_RUN && desc_fetch != desc_tail &&
+      desc_used < DESC_COUNT_W'(DESC_BUFFER) && fe_top_clock_enable[UNIT_AXI] && enable_delayed;
+  assign fetch_issue = fetch_allowed && (!fe_axi_rd_valid || axi_fe_rd_ready);
+  assign beat_take = axi_fe_beat_valid && fe_axi_beat_ready;
+  assign beat_check = beat_take && !axi_fe_beat.error && halt_state == HALT_RUN;
+  assign beat_drop = beat_take && !beat_check;
+  assign desc_inflight_next = desc_inflight + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(beat_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_axi_rd_valid <= 1'b0;
+      fe_axi_beat_ready <= 1'b0;
+      desc_fetch <= '0;
+      desc_arrive <= '0;
+      desc_inflight <= '0;
+      desc_used <= '0;
+    end else begin
+      fe_axi_beat_ready <= 1'b1;
+      if (!fe_axi_rd_valid || axi_fe_rd_ready) fe_axi_rd_valid <= fetch_allowed;
+
+      if (write_desc_size) begin
+        desc_fetch  <= '0;
+        desc_arrive <= '0;
+      end else if (halt_done) begin
+        desc_fetch  <= desc_head;
+        desc_arrive <= desc_head;
+      end else begin
+        if (fetch_issue) desc_fetch <= ring_next(desc_fetch, desc_size);
+        if (beat_take) desc_arrive <= ring_next(desc_arrive, desc_size);
+      end
+
+      desc_inflight <= desc_inflight_next;
+
+      // a halt discards the check stages and the buffer
+      if (fatal_event) desc_used <= desc_inflight_next;
+      else
+        desc_used <= desc_used + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(take) -
+            DESC_COUNT_W'(beat_drop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_issue) begin
+      fe_axi_rd_req.addr <= {desc_base, {RING_BASE_LSB{1'b0}}} +
+          {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, desc_fetch, {RING_BASE_LSB{1'b0}}};
+      fe_axi_rd_req.len <= '0;
+      fe_axi_rd_req.tag <= '{
+          job: '0,
+          cls: CLASS_DESC,
+          page: '0,
+          part: '0,
+          tokens: '0,
+          last: 1'b0
+      };
+      fe_axi_rd_req.status <= STATUS_OK;
+    end
+  end
+
+  // VALIDATION
+  shr_frontend_check u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (fatal_event),
+      .beat_valid   (beat_check),
+      .beat_data    (axi_fe_beat.data),
+      .beat_index   (desc_arrive),
+      .checked_valid(checked_valid),
+      .checked      (checked),
+      .check_count  (check_count)
+  );
+
+  // DESCRIPTOR BUFFER
+  assign held_pop = take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      held_read  <= 1'b0;
+      held_write <= 1'b0;
+    end else if (fatal_event) begin
+      held_count <= '0;
+      held_read  <= 1'b0;
+      held_write <= 1'b0;
+    end else begin
+      if (checked_valid) held_write <= !held_write;
+      if (held_pop) held_read <= !held_read;
+      held_count <= held_count + DESC_COUNT_W'(checked_valid) - DESC_COUNT_W'(held_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checked_valid) held_desc[held_write] <= checked;
+  end
+
+  // JOB ENTRY
+  desc_checked_t take_desc;
+  ring_index_t   comp_reserve_next;
+
+  assign take_desc = held_desc[held_read];
+  assign comp_reserve_next = ring_next(comp_reserve, comp_size);
+  assign comp_slot_free = comp_size > RING_W'(1) && comp_reserve_next != comp_head;
+  assign take = held_count != '0 && jobs_count < JOB_COUNT_W'(JOBS) && comp_slot_free &&
+      halt_state == HALT_RUN;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      fe_all_job_params[job_alloc] <= '{
+          opcode: opcode_e'(take_desc.fields.opcode),
+          page_list: take_desc.fields.page_list,
+          heads: take_desc.fields.heads,
+          topk: take_desc.fields.topk,
+          length: take_desc.fields.length,
+          pages: take_desc.pages,
+          last_tokens: take_desc.last_tokens,
+          full_select: take_desc.full_select,
+          append_page: take_desc.fields.append_page,
+          append_slot: take_desc.fields.append_slot,
+          block_table: take_desc.fields.block_table,
+          pool: take_desc.fields.pool,
+          query: take_desc.fields.query,
+          output_addr: take_desc.fields.output_addr,
+          page_list_addr: take_desc.fields.page_list_addr
+      };
+      job_record[job_alloc] <= '{
+          opcode: take_desc.fields.opcode,
+          irq: take_desc.fields.irq,
+          cookie: take_desc.fields.cookie,
+          index: take_desc.index,
+          selected: take_desc.fields.opcode == OP_ATTEND ? take_desc.selected : '0
+      };
+    end
+  end
+
+  // JOB TABLE
+  logic done_walker;
+  logic done_output;
+
+  assign done_walker = walker_fe_done_valid;
+  assign done_output = output_fe_done_valid;
+  assign dispatch_free = !fe_walker_dispatch_valid || walker_fe_dispatch_ready;
+  assign dispatch_consider = dispatch_free && jobs_undispatched != '0;
+  assign record_issue = jobs_unwritten != '0 && job_done[job_write] &&
+      (!fe_axi_wr_valid || axi_fe_wr_ready);
+  assign record_b = axi_fe_b_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_count <= '0;
+      jobs_undispatched <= '0;
+      jobs_unwritten <= '0;
+      job_alloc <= '0;
+      job_dispatch <= '0;
+      job_write <= '0;
+      job_retire <= '0;
+      job_runs <= '0;
+      job_done <= '0;
+      comp_reserve <= '0;
+      comp_write <= '0;
+    end else begin
+      jobs_count <= jobs_count + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_b);
+      jobs_undispatched <= jobs_undispatched + JOB_COUNT_W'(take) - JOB_COUNT_W'(dispatch_consider);
+      jobs_unwritten <= jobs_unwritten + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_issue);
+
+      if (take) begin
+        job_alloc <= job_alloc + 1'b1;
+        job_runs[job_alloc] <= take_desc.status == STATUS_OK;
+        job_done[job_alloc] <= take_desc.status != STATUS_OK;
+      end
+      if (done_walker) job_done[walker_fe_done.job] <= 1'b1;
+      if (done_output) job_done[output_fe_done.job] <= 1'b1;
+      if (dispatch_consider) job_dispatch <= job_dispatch + 1'b1;
+      if (record_issue) job_write <= job_write + 1'b1;
+      if (record_b) job_retire <= job_retire + 1'b1;
+
+      // the rings are resized only with no job in flight
+      if (write_comp_size) begin
+        comp_reserve <= '0;
+        comp_write   <= '0;
+      end else begin
+        if (take) comp_reserve <= comp_reserve_next;
+        if (record_issue) comp_write <= ring_next(comp_write, comp_size);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) job_status[job_alloc] <= take_desc.status;
+    if (done_walker) job_status[walker_fe_done.job] <= walker_fe_done.status;
+    if (done_output) job_status[output_fe_done.job] <= output_fe_done.status;
+  end
+
+  // DISPATCH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_walker_dispatch_valid <= 1'b0;
+    else if (dispatch_free) fe_walker_dispatch_valid <= dispatch_consider && job_runs[job_dispatch];
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_consider) fe_walker_dispatch_job <= job_dispatch;
+  end
+
+  // COMPLETION RECORD
+  // The IRQ flag of the record is read at retirement instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_record_t write_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  status_t record_status;
+  data_t record_data;
+
+  assign write_record  = job_record[job_write];
+  assign record_status = job_status[job_write];
+
+  always_comb begin
+    record_data = '0;
+    record_data[31:0] = write_record.cookie;
+    record_data[RECORD_STATUS_LSB+:8] = record_status;
+    record_data[RECORD_OPCODE_LSB+:4] = write_record.opcode;
+    record_data[RECORD_INDEX_LSB+:RING_W] = write_record.index;
+    if (record_status == STATUS_OK) record_data[RECORD_PAGES_LSB+:COUNT_W] = write_record.selected;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_axi_wr_valid <= 1'b0;
+    else if (!fe_axi_wr_valid || axi_fe_wr_ready) fe_axi_wr_valid <= record_issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_issue) begin
+      fe_axi_wr.addr <= {comp_base, {RING_BASE_LSB{1'b0}}} +
+          {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, comp_write, {RING_BASE_LSB{1'b0}}};
+      fe_axi_wr.len <= '0;
+      fe_axi_wr.last <= 1'b1;
+      fe_axi_wr.data <= record_data;
+    end
+  end
+
+  // CLOCK ENABLES
+  // The AXI engine keeps busy high for every read, W beat and B it holds, and
+  // the request flop and the job count cover the rest.
+  assign wake = (ctrl_enable && desc_head != desc_tail) || fe_axi_rd_valid || busy || axi_fe_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_top_clock_enable <= '0;
+      enable_delayed <= 1'b0;
+    end else begin
+      fe_top_clock_enable <= {GATED_UNITS{wake}};
+      enable_delayed <= fe_top_clock_enable[UNIT_AXI];
+    end
+  end
 
 endmodule

@@ -1,0 +1,225 @@
+// Assertions on the front end's APB port, handshakes, job order and clock enables.
+module shr_frontend_checker
+  import shr_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       apb_psel,
+    input logic                       apb_penable,
+    input logic                       apb_pwrite,
+    input logic     [ APB_ADDR_W-1:0] apb_paddr,
+    input logic     [ APB_DATA_W-1:0] apb_pwdata,
+    input logic                       apb_pready,
+    input logic                       apb_pslverr,
+    input logic                       irq,
+    input logic                       fe_axi_rd_valid,
+    input logic                       axi_fe_rd_ready,
+    input rd_req_t                    fe_axi_rd_req,
+    input logic                       axi_fe_beat_valid,
+    input logic                       fe_axi_beat_ready,
+    input logic                       fe_axi_wr_valid,
+    input logic                       axi_fe_wr_ready,
+    input wr_beat_t                   fe_axi_wr,
+    input logic                       axi_fe_b_valid,
+    input logic                       axi_fe_busy,
+    input logic                       fe_walker_dispatch_valid,
+    input logic                       walker_fe_dispatch_ready,
+    input job_t                       fe_walker_dispatch_job,
+    input logic                       walker_fe_done_valid,
+    input done_t                      walker_fe_done,
+    input logic                       output_fe_done_valid,
+    input done_t                      output_fe_done,
+    input logic     [GATED_UNITS-1:0] fe_top_clock_enable,
+    // internal state
+    input logic                       take,
+    input logic                       take_runs,
+    input logic     [           15:0] take_index,
+    input logic                       record_issue,
+    input job_t                       job_alloc,
+    input job_t                       job_write,
+    input logic     [            2:0] jobs_count,
+    input logic     [            1:0] held_count,
+    input logic     [            1:0] desc_inflight,
+    input logic     [            1:0] check_count,
+    input logic     [            1:0] desc_used,
+    input logic     [       JOBS-1:0] job_runs
+);
+
+  // RESET
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assert (!apb_pready && !apb_pslverr && !irq)
+      else $error("APB response or irq during reset");
+      assert (!fe_axi_rd_valid && !fe_axi_wr_valid && !fe_walker_dispatch_valid &&
+              !fe_axi_beat_ready)
+      else $error("handshake output during reset");
+      assert (fe_top_clock_enable == '0)
+      else $error("clock enables during reset");
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB
+  apb_access_stable :
+  assert property (apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ));
+  apb_setup_first :
+  assert property ($rose(apb_psel) |-> !apb_penable);
+  apb_slverr_with_ready :
+  assert property (apb_pslverr |-> apb_pready);
+  apb_zero_wait :
+  assert property (apb_psel && !apb_penable |=> apb_pready);
+
+  // HANDSHAKE STABILITY
+  rd_stable :
+  assert property (fe_axi_rd_valid && !axi_fe_rd_ready |=> fe_axi_rd_valid && $stable(
+      fe_axi_rd_req
+  ));
+  wr_stable :
+  assert property (fe_axi_wr_valid && !axi_fe_wr_ready |=> fe_axi_wr_valid && $stable(fe_axi_wr));
+  dispatch_stable :
+  assert property (fe_walker_dispatch_valid && !walker_fe_dispatch_ready |=>
+      fe_walker_dispatch_valid && $stable(
+      fe_walker_dispatch_job
+  ));
+  rd_request_shape :
+  assert property (fe_axi_rd_valid |-> fe_axi_rd_req.len == '0 &&
+      fe_axi_rd_req.tag.cls == CLASS_DESC && fe_axi_rd_req.addr[5:0] == '0);
+  wr_record_shape :
+  assert property (fe_axi_wr_valid |-> fe_axi_wr.len == '0 && fe_axi_wr.last &&
+      fe_axi_wr.addr[5:0] == '0);
+
+  // BUFFERS AND JOB TABLE
+  desc_room :
+  assert property (3'(held_count) + 3'(desc_inflight) + 3'(check_count) <= 3'd2);
+  desc_used_sum :
+  assert property (3'(held_count) + 3'(desc_inflight) + 3'(check_count) == 3'(desc_used));
+  job_table_bound :
+  assert property (jobs_count <= 3'(JOBS));
+  dispatch_valid_job :
+  assert property (fe_walker_dispatch_valid |-> job_runs[fe_walker_dispatch_job]);
+  take_with_room :
+  assert property (take |-> jobs_count < 3'(JOBS) && held_count != '0);
+
+  // Tags are taken, dispatched and written in order, and every record names
+  // the descriptor its job was taken from.
+  typedef struct {
+    job_t tag;
+    logic runs;
+    logic [15:0] index;
+  } taken_t;
+
+  taken_t to_dispatch[$];
+  taken_t to_write[$];
+  logic [15:0] to_answer[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_dispatch.delete();
+      to_write.delete();
+      to_answer.delete();
+    end else begin
+      if (fe_axi_wr_valid && axi_fe_wr_ready) begin
+        assert (to_answer.size() != 0 && fe_axi_wr.data[63:48] == to_answer[0])
+        else $error("record written out of job order");
+        if (to_answer.size() != 0) void'(to_answer.pop_front());
+      end
+      if (record_issue) begin
+        assert (to_write.size() != 0 && to_write[0].tag == job_write)
+        else $error("record issued out of job order");
+        if (to_write.size() != 0) to_answer.push_back(to_write.pop_front().index);
+      end
+      if (fe_walker_dispatch_valid && walker_fe_dispatch_ready) begin
+        while (to_dispatch.size() != 0 && !to_dispatch[0].runs) void'(to_dispatch.pop_front());
+        assert (to_dispatch.size() != 0 && to_dispatch[0].tag == fe_walker_dispatch_job)
+        else $error("job dispatched out of order");
+        if (to_dispatch.size() != 0) void'(to_dispatch.pop_front());
+      end
+      if (take) begin
+        to_dispatch.push_back('{tag: job_alloc, runs: take_runs, index: take_index});
+        to_write.push_back('{tag: job_alloc, runs: take_runs, index: take_index});
+      end
+    end
+  end
+
+  // Done reports only for dispatched jobs that passed validation.
+  done_walker_runs :
+  assert property (walker_fe_done_valid |-> job_runs[walker_fe_done.job]);
+  done_output_runs :
+  assert property (output_fe_done_valid |-> job_runs[output_fe_done.job]);
+  done_ports_differ :
+  assert property (walker_fe_done_valid && output_fe_done_valid |->
+      walker_fe_done.job != output_fe_done.job);
+
+  // CLOCK ENABLES
+  enables_together :
+  assert property (fe_top_clock_enable == '0 || fe_top_clock_enable == '1);
+  read_after_enables :
+  assert property (fe_axi_rd_valid |-> fe_top_clock_enable[UNIT_AXI] && $past(
+      fe_top_clock_enable[UNIT_AXI], 1
+  ) && $past(
+      fe_top_clock_enable[UNIT_AXI], 2
+  ));
+  gated_quiet :
+  assert property (!fe_top_clock_enable[UNIT_AXI] |-> !axi_fe_busy && !fe_axi_rd_valid &&
+      !fe_axi_wr_valid && !axi_fe_beat_valid && !axi_fe_b_valid);
+  walker_gated_quiet :
+  assert property (!fe_top_clock_enable[UNIT_WALKER] |-> !fe_walker_dispatch_valid &&
+      jobs_count == '0);
+  awake_with_jobs :
+  assert property (jobs_count != '0 || held_count != '0 || desc_inflight != '0 |=>
+      fe_top_clock_enable == '1);
+
+endmodule
+
+bind shr_frontend shr_frontend_checker u_frontend_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .apb_psel                (apb_psel),
+    .apb_penable             (apb_penable),
+    .apb_pwrite              (apb_pwrite),
+    .apb_paddr               (apb_paddr),
+    .apb_pwdata              (apb_pwdata),
+    .apb_pready              (apb_pready),
+    .apb_pslverr             (apb_pslverr),
+    .irq                     (irq),
+    .fe_axi_rd_valid         (fe_axi_rd_valid),
+    .axi_fe_rd_ready         (axi_fe_rd_ready),
+    .fe_axi_rd_req           (fe_axi_rd_req),
+    .axi_fe_beat_valid       (axi_fe_beat_valid),
+    .fe_axi_beat_ready       (fe_axi_beat_ready),
+    .fe_axi_wr_valid         (fe_axi_wr_valid),
+    .axi_fe_wr_ready         (axi_fe_wr_ready),
+    .fe_axi_wr               (fe_axi_wr),
+    .axi_fe_b_valid          (axi_fe_b_valid),
+    .axi_fe_busy             (axi_fe_busy),
+    .fe_walker_dispatch_valid(fe_walker_dispatch_valid),
+    .walker_fe_dispatch_ready(walker_fe_dispatch_ready),
+    .fe_walker_dispatch_job  (fe_walker_dispatch_job),
+    .walker_fe_done_valid    (walker_fe_done_valid),
+    .walker_fe_done          (walker_fe_done),
+    .output_fe_done_valid    (output_fe_done_valid),
+    .output_fe_done          (output_fe_done),
+    .fe_top_clock_enable     (fe_top_clock_enable),
+    .take                    (take),
+    .take_runs               (take_desc.status == STATUS_OK),
+    .take_index              (take_desc.index),
+    .record_issue            (record_issue),
+    .job_alloc               (job_alloc),
+    .job_write               (job_write),
+    .jobs_count              (jobs_count),
+    .held_count              (held_count),
+    .desc_inflight           (desc_inflight),
+    .check_count             (check_count),
+    .desc_used               (desc_used),
+    .job_runs                (job_runs)
+);

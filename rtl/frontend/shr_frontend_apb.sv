@@ -1,0 +1,193 @@
+// APB4 subordinate: phases, register decode and responses.
+module shr_frontend_apb
+  import shr_pkg::*;
+  import shr_frontend_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           apb_psel,
+    input  logic                           apb_penable,
+    input  logic                           apb_pwrite,
+    input  logic        [  APB_ADDR_W-1:0] apb_paddr,
+    input  ring_index_t                    write_index,
+    input  logic        [APB_DATA_W/8-1:0] apb_pstrb,
+    output logic        [  APB_DATA_W-1:0] apb_prdata,
+    output logic                           apb_pready,
+    output logic                           apb_pslverr,
+    input  reg_view_t                      view,
+    output reg_write_t                     write
+);
+
+  logic apb_capture;
+  logic apb_transfer;
+  logic apb_write_ok;  // decided in the setup phase
+  logic register_write;
+
+  // APB PHASES
+  // A response is captured in the cycle before pready, which is the setup phase
+  // normally and the first cycle out of reset for an access held over reset.
+  assign apb_capture  = apb_psel && !(apb_penable && apb_pready);
+  assign apb_transfer = apb_psel && apb_penable && apb_pready;
+
+  // READ DATA
+  logic [APB_DATA_W-1:0] read_data;
+  logic offset_mapped;
+  logic offset_writable;
+  logic offset_ring_config;
+  logic offset_ring_size;
+  logic strobe_full;
+
+  assign strobe_full = apb_pstrb == '1;
+
+  always_comb begin
+    read_data = '0;
+    offset_mapped = 1'b1;
+    offset_writable = 1'b0;
+    offset_ring_config = 1'b0;
+    offset_ring_size = 1'b0;
+    unique case (apb_paddr)
+      REG_ID: read_data = ID_VALUE;
+      REG_VERSION: read_data = VERSION_VALUE;
+      REG_CTRL: begin
+        read_data[0] = view.ctrl_enable;
+        offset_writable = 1'b1;
+      end
+      REG_STATUS: begin
+        read_data[0]   = view.busy;
+        read_data[1]   = view.halted;
+        read_data[2]   = view.asleep;
+        read_data[6:4] = view.in_flight;
+      end
+      REG_DESC_BASE_LO: begin
+        read_data[31:RING_BASE_LSB] = view.desc_base[31:RING_BASE_LSB];
+        offset_writable = 1'b1;
+        offset_ring_config = 1'b1;
+      end
+      REG_DESC_BASE_HI: begin
+        read_data[7:0] = view.desc_base[ADDR_W-1:32];
+        offset_writable = 1'b1;
+        offset_ring_config = 1'b1;
+      end
+      REG_DESC_SIZE: begin
+        read_data[RING_W-1:0] = view.desc_size;
+        offset_writable = 1'b1;
+        offset_ring_config = 1'b1;
+        offset_ring_size = 1'b1;
+      end
+      REG_DESC_HEAD: read_data[RING_W-1:0] = view.desc_head;
+      REG_DESC_TAIL: begin
+        read_data[RING_W-1:0] = view.desc_tail;
+        offset_writable = 1'b1;
+      end
+      REG_COMP_BASE_LO: begin
+        read_data[31:RING_BASE_LSB] = view.comp_base[31:RING_BASE_LSB];
+        offset_writable = 1'b1;
+        offset_ring_config = 1'b1;
+      end
+      REG_COMP_BASE_HI: begin
+        read_data[7:0] = view.comp_base[ADDR_W-1:32];
+        offset_writable = 1'b1;
+        offset_ring_config = 1'b1;
+      end
+      REG_COMP_SIZE: begin
+        read_data[RING_W-1:0] = view.comp_size;
+        offset_writable = 1'b1;
+        offset_ring_config = 1'b1;
+        offset_ring_size = 1'b1;
+      end
+      REG_COMP_HEAD: begin
+        read_data[RING_W-1:0] = view.comp_head;
+        offset_writable = 1'b1;
+      end
+      REG_COMP_TAIL: read_data[RING_W-1:0] = view.comp_tail;
+      REG_IRQ_STATUS: begin
+        read_data[IRQ_CAUSES-1:0] = view.irq_status;
+        offset_writable = 1'b1;
+      end
+      REG_IRQ_ENABLE: begin
+        read_data[IRQ_CAUSES-1:0] = view.irq_enable;
+        offset_writable = 1'b1;
+      end
+      REG_ERR_ADDR_LO: read_data = view.err.addr[31:0];
+      REG_ERR_ADDR_HI: read_data[7:0] = view.err.addr[ADDR_W-1:32];
+      REG_ERR_INFO: begin
+        read_data[0] = view.err.valid;
+        read_data[1] = view.err.write;
+        read_data[3:2] = view.err.resp;
+        read_data[5:4] = view.err.job;
+        read_data[11:8] = view.err.source;
+        offset_writable = 1'b1;
+      end
+      REG_FATAL_INFO: begin
+        read_data[RING_W-1:0] = view.fatal_index;
+        read_data[RING_W] = view.fatal_completion;
+      end
+      REG_PERF_PASS1: read_data = view.perf_pass1;
+      REG_PERF_PASS2: read_data = view.perf_pass2;
+      REG_PERF_READ_BEATS: read_data = view.perf_read_beats;
+      REG_PERF_JOBS: read_data = view.perf_jobs;
+      default: offset_mapped = 1'b0;
+    endcase
+  end
+
+  // APB RESPONSE
+  logic capture_error;
+  logic capture_write_ok;
+
+  always_comb begin
+    capture_error = !offset_mapped;
+    capture_write_ok = 1'b0;
+    if (apb_pwrite && offset_mapped) begin
+      if (!strobe_full) capture_error = 1'b1;
+      else if (offset_ring_config && (view.ctrl_enable || view.busy)) capture_error = 1'b1;
+      else if (offset_ring_size && write_index < RING_W'(RING_MIN_ENTRIES)) capture_error = 1'b1;
+      else capture_write_ok = offset_writable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_pready   <= 1'b0;
+      apb_pslverr  <= 1'b0;
+      apb_write_ok <= 1'b0;
+    end else begin
+      apb_pready <= apb_capture;
+      if (apb_capture) begin
+        apb_pslverr  <= capture_error;
+        apb_write_ok <= capture_write_ok;
+      end else begin
+        apb_pslverr  <= 1'b0;
+        apb_write_ok <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apb_capture) apb_prdata <= apb_pwrite ? '0 : read_data;
+  end
+
+  // WRITE STROBES
+  assign register_write = apb_transfer && apb_pwrite && apb_write_ok;
+
+  always_comb begin
+    write = '0;
+    if (register_write) begin
+      unique case (apb_paddr)
+        REG_CTRL: write.ctrl = 1'b1;
+        REG_DESC_BASE_LO: write.desc_base_lo = 1'b1;
+        REG_DESC_BASE_HI: write.desc_base_hi = 1'b1;
+        REG_DESC_SIZE: write.desc_size = 1'b1;
+        REG_DESC_TAIL: write.desc_tail = 1'b1;
+        REG_COMP_BASE_LO: write.comp_base_lo = 1'b1;
+        REG_COMP_BASE_HI: write.comp_base_hi = 1'b1;
+        REG_COMP_SIZE: write.comp_size = 1'b1;
+        REG_COMP_HEAD: write.comp_head = 1'b1;
+        REG_IRQ_STATUS: write.irq_status = 1'b1;
+        REG_IRQ_ENABLE: write.irq_enable = 1'b1;
+        REG_ERR_INFO: write.err_info = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
