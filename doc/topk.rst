@@ -1,0 +1,161 @@
+Top-k selector
+==============
+
+The selector keeps the k best pages of a job's pass-1 scores in a pipelined
+min-heap and, beside it, a page bitmap that always holds the heap's pages.
+Once the last score is in, we scan the bitmap in page order and hand the pages
+to the walker. Heap and bitmap work on one job at a time.
+
+Ranking
+-------
+
+A score is turned into a 32-bit rank as it arrives, and the heap compares
+ranks as unsigned numbers with the page index below them:
+
+* NaN gets rank 0, below −Inf.
+* −0 and subnormals get the rank of +0, as the arithmetic rules take a
+  subnormal input as zero.
+* Other values get the usual ordered key (sign bit set for positive values,
+  all bits inverted for negative ones).
+
+Among equal ranks the lower page ranks above, so two pages never tie. The
+root is the weakest entry. A new page replaces it only when it ranks above it,
+and since pages arrive in ascending order a later page never displaces an
+equal score.
+
+Heap levels
+-----------
+
+The heap is a binary heap of positions 1 to 256 in nine levels. Each level has
+its own storage and its own pipeline stage, which writes that level and reads
+the two children one level down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 16 52
+
+   * - Level
+     - Positions
+     - Bits
+     - Storage
+   * - 0 to 5
+     - 1 to 63
+     - 2,835
+     - Flops, one array per level, read combinationally by the stage above
+   * - 6
+     - 64 to 127
+     - 2,880
+     - Flops
+   * - 7
+     - 128 to 255
+     - 5,760
+     - ``shr_ram_1p`` of 128 × 45 bits (one fakeram7_128x64)
+   * - 8
+     - 256
+     - 45
+     - Flops; only position 256 is ever used because k ≤ 256
+
+An entry is the 32-bit rank and the 13-bit page.
+
+Operations
+----------
+
+While the heap holds fewer than k entries a score is inserted at position
+count + 1. Once it is full a score either replaces the root or is dropped. Both
+operations walk from the root down, one level per stage:
+
+* An insert compares its item with the node on the path to the target
+  position, leaves the weaker of the two there and carries the other on. At the
+  target it writes the item into the empty position.
+* A replace compares the item with the weaker child. If that child ranks below
+  the item, the child moves up and the item walks on into its place, else the
+  item is written and the operation ends.
+
+Levels 0 to 5 take one cycle each. Level 6 takes three, because its children
+sit in the level-7 RAM and need two reads, one per sibling. Level 7 writes its
+RAM and, at node 128, the leaf in the same cycle. An operation accepted in
+cycle A writes level L in cycle A + 1 + L for L ≤ 5, level 6 in A + 9 and level
+7 and the leaf in A + 10.
+
+Operations enter at most every four cycles. The level-7 RAM has one port and
+needs three accesses per operation (reads in A + 7 and A + 8, the write in
+A + 10). At a spacing of four, every stage reads the level below after the
+previous operation has written it, so there is no forwarding. Scores come at
+most one per 8 cycles, so ``topk_mul_score_ready`` drops only in the three
+cycles after an operation enters, and only a faster source sees it.
+
+Page bitmap
+-----------
+
+The bitmap is 128 words of 64 bits in ``shr_ram_1p`` (one fakeram7_128x64),
+word ``page[12:6]``, bit ``page[5:0]``. It is updated in pass 1, in step with
+the heap, so no drain is needed after the last score:
+
+* Every operation that enters the heap leaves a record: set the new page and,
+  for a replace, clear the evicted root page.
+* A record takes one read and one write per page, at most four cycles, which
+  the operation spacing covers. A set into a word that is not live needs no
+  read and takes one cycle.
+* A live flag per word (128 flops) marks the words written in this job. All
+  flags clear in one cycle when a job opens, and a word whose flag is clear
+  counts as zero whatever the RAM holds. The flags stand in for a clearing
+  pass, so the RAM is never cleared and no cycles are spent on it.
+* A write that leaves a word zero clears its flag.
+
+Scan
+----
+
+After the last score the selector waits for the last record, which ends a few
+cycles after the last operation. The scan then takes the lowest live word,
+clears its flag and reads it, and sends its set bits in ascending order, one
+page a cycle, as ``scan_t`` items through the output flop. The next live word
+is read as the current word's last bit is sent, so each word costs one extra
+cycle. The item that carries the k-th page has ``last`` set. Empty words are
+never read.
+
+For the standard job (k = 256, 8,187 scored pages, walker always ready) the
+first page leaves 5 cycles after the last score is accepted and the last page
+370 cycles after it (``make test-topk``, job 0). Pass 2 takes a page every 128
+cycles or so, so the walker never waits on the scan after its first page.
+
+End markers
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Marker arrives
+     - Selector
+   * - With no job open, job has ``full_select``
+     - Accepts it and does nothing
+   * - With no job open, or in pass 1, for a pass-1 job
+     - Drops the job and sends one item with ``none`` and ``last``
+   * - After the last score, before the scan ends
+     - Accepts it and finishes the scan, then takes no score until the scan
+       ends
+   * - After the scan
+     - Closes the job
+
+Operations and records still in flight when a job is dropped run to their end
+and are harmless, because the next job clears the count and the live flags.
+The selector takes a new job's first score only once the heap pipeline, the
+record and the output flop are empty.
+
+Verification
+------------
+
+``make test-topk`` runs the unit testbench on score streams from a generator
+that selects the expected pages by sorting in Python (higher score first, NaN
+last, zero signs and subnormals equal, lower page first). The 33 jobs cover k
+from 1 to 256, up to 8,187 scored pages, wide random scores with NaN, ±0, ±Inf
+and subnormals, few distinct values, all scores equal, ascending and
+descending streams, back-to-back jobs on all four tags, aborted jobs,
+``full_select`` jobs, end markers during the scan, a reset in pass 1 and one in
+the scan, and random and bursty walker backpressure. ``make
+test-topk-random-start`` runs another seed's jobs from a random state of
+every selector flop. The checker ``shr_topk_checker`` asserts that the heap
+never holds more than k entries, that operations enter only on an accepted
+score and at least four cycles apart, that bitmap records are never overrun
+and the level-7 RAM sees one access a cycle, and that scan items are held until
+taken and leave in strictly ascending page order.

@@ -1,0 +1,94 @@
+// Pipelined min-heap of the top-k selector, one stage per level.
+module shr_topk_heap
+  import shr_pkg::*;
+  import shr_topk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     enter_valid,
+    input heap_op_t enter_op,
+
+    output entry_t root,
+    output logic   busy,
+    output logic   ram_conflict
+);
+
+  localparam int unsigned STAGES = FLOP_LEVELS - 1;  // levels 0 to 5; the tail holds the rest
+
+  logic                       level0_valid;
+  heap_op_t                   level0_op;
+  logic     [STAGES-1:0]      next_valid;
+  heap_op_t [STAGES-1:0]      next_op;
+  node_t    [STAGES-1:0]      child_node;
+  entry_t   [STAGES-1:0][1:0] child_entries;
+  // Both words of the level-0 read port hold the root.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t   [       1:0]      root_entries;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       tail_busy;
+
+  // LEVEL 0 INPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level0_valid <= 1'b0;
+    end else begin
+      level0_valid <= enter_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enter_valid) level0_op <= enter_op;
+  end
+
+  // LEVELS 0 TO 5
+  for (genvar level = 0; level < STAGES; level++) begin : g_level
+    logic op_valid;
+    heap_op_t op;
+    node_t read_node;
+    entry_t [1:0] read_entries;
+
+    if (level == 0) begin : g_root
+      assign op_valid = level0_valid;
+      assign op = level0_op;
+      assign read_node = node_t'(1);
+      assign root_entries = read_entries;
+    end else begin : g_inner
+      assign op_valid = next_valid[level-1];
+      assign op = next_op[level-1];
+      assign read_node = child_node[level-1];
+      assign child_entries[level-1] = read_entries;
+    end
+
+    shr_topk_level #(
+        .LEVEL(level)
+    ) u_level (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .op_valid     (op_valid),
+        .op           (op),
+        .child_node   (child_node[level]),
+        .child_entries(child_entries[level]),
+        .read_node    (read_node),
+        .read_entries (read_entries),
+        .next_valid   (next_valid[level]),
+        .next_op      (next_op[level])
+    );
+  end
+
+  // LEVELS 6 TO 8
+  shr_topk_tail u_tail (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_valid    (next_valid[STAGES-1]),
+      .op          (next_op[STAGES-1]),
+      .read_node   (child_node[STAGES-1]),
+      .read_entries(child_entries[STAGES-1]),
+      .busy        (tail_busy),
+      .ram_conflict(ram_conflict)
+  );
+
+  assign root = root_entries[0];
+  assign busy = level0_valid || |next_valid || tail_busy;
+
+endmodule

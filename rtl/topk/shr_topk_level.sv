@@ -1,0 +1,130 @@
+// One flop level of the top-k heap and the stage that writes it.
+module shr_topk_level
+  import shr_pkg::*;
+  import shr_topk_pkg::*;
+#(
+    parameter  int unsigned LEVEL = 0,
+    localparam int unsigned NODES = 2 ** LEVEL
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     op_valid,
+    input heap_op_t op,
+
+    output node_t        child_node,
+    input  entry_t [1:0] child_entries,
+
+    // A level reads only the index bits of the node below it, and the root reads none.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  node_t        read_node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output entry_t [1:0] read_entries,
+
+    output logic     next_valid,
+    output heap_op_t next_op
+);
+
+  entry_t entries[NODES];
+  entry_t own_entry;
+
+  logic at_target;
+  logic toward_right;
+  logic has_child0;
+  logic has_child1;
+  logic pick_child1;
+  entry_t weaker_child;
+  logic insert_swap;
+  logic replace_move;
+
+  logic write_node;
+  entry_t write_entry;
+  logic walk_on;
+  entry_t carry_entry;
+  node_t walk_node;
+  heap_op_t walk_op;
+
+  // STORAGE READS
+  if (LEVEL == 0) begin : g_root
+    assign own_entry = entries[0];
+    assign read_entries = {entries[0], entries[0]};
+  end else begin : g_level
+    logic [LEVEL-1:0] own_index;
+    logic [LEVEL-1:0] read_index;
+    assign own_index = op.node[LEVEL-1:0];
+    assign read_index = read_node[LEVEL-1:0];
+    assign own_entry = entries[own_index];
+    assign read_entries = {entries[read_index|LEVEL'(1)], entries[read_index]};
+  end
+
+  // CHILDREN
+  assign child_node = {op.node[NODE_W-2:0], 1'b0};
+  assign has_child0 = child_node <= op.size;
+  assign has_child1 = (child_node | node_t'(1)) <= op.size;
+  assign pick_child1 = has_child1 && entry_below(child_entries[1], child_entries[0]);
+  assign weaker_child = pick_child1 ? child_entries[1] : child_entries[0];
+
+  // INSERT AND REPLACE STEPS
+  // An insert parks the weaker of item and node here and carries the other on toward its target.
+  // A replace pulls the weaker child up while it ranks below the item.
+  assign at_target = op.target_level == LEVEL_W'(LEVEL);
+  assign toward_right = op.path[NODE_W-2-LEVEL];
+  assign insert_swap = entry_below(op.item, own_entry);
+  assign replace_move = has_child0 && entry_below(weaker_child, op.item);
+
+  always_comb begin
+    write_node = 1'b0;
+    write_entry = op.item;
+    walk_on = 1'b0;
+    carry_entry = op.item;
+    walk_node = child_node;
+    if (!op.replace) begin
+      walk_node = child_node | node_t'(toward_right);
+      if (at_target) begin
+        write_node = 1'b1;
+      end else begin
+        walk_on = 1'b1;
+        write_node = insert_swap;
+        if (insert_swap) carry_entry = own_entry;
+      end
+    end else begin
+      walk_node  = child_node | node_t'(pick_child1);
+      write_node = 1'b1;
+      if (replace_move) begin
+        write_entry = weaker_child;
+        walk_on = 1'b1;
+      end
+    end
+  end
+
+  // LEVEL STORAGE
+  if (LEVEL == 0) begin : g_root_write
+    always_ff @(posedge clk) begin
+      if (op_valid && write_node) entries[0] <= write_entry;
+    end
+  end else begin : g_level_write
+    always_ff @(posedge clk) begin
+      if (op_valid && write_node) entries[op.node[LEVEL-1:0]] <= write_entry;
+    end
+  end
+
+  // NEXT STAGE
+  always_comb begin
+    walk_op = op;
+    walk_op.node = walk_node;
+    walk_op.item = carry_entry;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+    end else begin
+      next_valid <= op_valid && walk_on;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid && walk_on) next_op <= walk_op;
+  end
+
+endmodule

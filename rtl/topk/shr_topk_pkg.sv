@@ -1,0 +1,62 @@
+// Heap entry, heap operation and ranking helpers of the top-k selector.
+package shr_topk_pkg;
+  import shr_pkg::*;
+  import shr_fp_pkg::*;
+
+  // HEAP SHAPE
+  // Levels 0 to 7 hold positions 1 to 255; level 8 holds position 256 only.
+  localparam int unsigned LEVELS = 9;
+  localparam int unsigned FLOP_LEVELS = 7;  // levels 0 to 6 in flops
+  localparam int unsigned RAM_LEVEL = 7;
+  localparam int unsigned LEAF_LEVEL = 8;
+  localparam int unsigned NODE_W = 9;  // heap positions 1 to 256
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned RANK_W = 32;
+  localparam int unsigned ENTRY_W = RANK_W + PAGE_W;
+  localparam int unsigned RAM_WORDS = 128;
+  localparam int unsigned RAM_ADDR_W = 7;
+
+  // Gap between operations: level 7 takes two reads and one write through one port.
+  localparam int unsigned OP_SPACING = 4;
+
+  // BITMAP
+  localparam int unsigned BITMAP_WORDS = MAX_PAGES / 64;
+  localparam int unsigned BITMAP_WIDTH = 64;
+  localparam int unsigned WORD_W = 7;
+  localparam int unsigned BIT_W = 6;
+
+  typedef logic [NODE_W-1:0] node_t;
+  typedef logic [RANK_W-1:0] rank_t;
+
+  // rank orders like the score, so no float compare sits in the heap
+  typedef struct packed {
+    rank_t rank;
+    page_t page;
+  } entry_t;
+
+  // One operation walking down the heap.
+  // node is the position this level works on. For an insert, size is the target position,
+  // target_level its level and path the target left-aligned, so bit 7 - L steers level L.
+  typedef struct packed {
+    logic replace;
+    node_t node;
+    node_t size;
+    logic [LEVEL_W-1:0] target_level;
+    node_t path;
+    entry_t item;
+  } heap_op_t;
+
+  // RANKING
+  // NaN maps to zero, below -Inf; subnormals and -0 map to the key of +0.
+  function automatic rank_t score_rank(input fp32_t score);
+    if (fp32_is_nan(score)) return '0;
+    if (fp32_is_zero(score)) return fp32_order_key('0);
+    return fp32_order_key(score);
+  endfunction
+
+  // Lower page index wins among equal ranks, so two distinct pages never tie.
+  function automatic logic entry_below(input entry_t a, input entry_t b);
+    return {a.rank, ~a.page} < {b.rank, ~b.page};
+  endfunction
+
+endpackage

@@ -1,0 +1,151 @@
+// Heap levels 6 to 8: level 6 in flops, level 7 in a one-port RAM, the single leaf in flops.
+module shr_topk_tail
+  import shr_pkg::*;
+  import shr_topk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     op_valid,
+    input heap_op_t op,
+
+    input  node_t        read_node,
+    output entry_t [1:0] read_entries,
+
+    output logic busy,
+    output logic ram_conflict
+);
+
+  // LEVEL 7 RAM READS
+  // Two reads fetch the sibling pair a level-6 step compares, since a RAM word holds one entry.
+  logic fetch_valid;
+  heap_op_t fetch_op;
+  logic step_valid;
+  heap_op_t step_op;
+  entry_t child0;
+  entry_t child1;
+  logic [RAM_ADDR_W-1:0] pair_base;
+
+  logic ram_read0;
+  logic ram_read1;
+  logic ram_write;
+  logic [RAM_ADDR_W-1:0] ram_address;
+  entry_t ram_write_entry;
+  entry_t ram_read_entry;
+
+  assign pair_base = {op.node[RAM_ADDR_W-2:0], 1'b0};
+  assign ram_read0 = op_valid;
+  assign ram_read1 = fetch_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      step_valid  <= 1'b0;
+    end else begin
+      fetch_valid <= op_valid;
+      step_valid  <= fetch_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid) fetch_op <= op;
+    if (fetch_valid) step_op <= fetch_op;
+    if (fetch_valid) child0 <= ram_read_entry;
+    if (step_valid) child1 <= ram_read_entry;
+  end
+
+  // LEVEL 6
+  logic level7_valid;
+  // Only node 128 leads on, always to its left child, so the path is not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  heap_op_t level7_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Level 6 fetches its children through the RAM reads above, not by node.
+  /* verilator lint_off UNUSEDSIGNAL */
+  node_t level6_child_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  shr_topk_level #(
+      .LEVEL(6)
+  ) u_level6 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .op_valid     (step_valid),
+      .op           (step_op),
+      .child_node   (level6_child_node),
+      .child_entries({ram_read_entry, child0}),
+      .read_node    (read_node),
+      .read_entries (read_entries),
+      .next_valid   (level7_valid),
+      .next_op      (level7_op)
+  );
+
+  // LEVEL 7 STEP
+  // Only node 128 has a child, the leaf at position 256.
+  entry_t level7_own;
+  entry_t leaf;
+  logic   has_leaf;
+  logic   level7_at_target;
+  logic   level7_swap;
+  logic   level7_move;
+  logic   level7_walk;
+  entry_t level7_carry;
+
+  assign level7_own = level7_op.node[0] ? child1 : child0;
+  assign has_leaf = {level7_op.node[NODE_W-2:0], 1'b0} <= level7_op.size;
+  assign level7_at_target = level7_op.target_level == LEVEL_W'(RAM_LEVEL);
+  assign level7_swap = entry_below(level7_op.item, level7_own);
+  assign level7_move = has_leaf && entry_below(leaf, level7_op.item);
+
+  always_comb begin
+    ram_write = 1'b0;
+    ram_write_entry = level7_op.item;
+    level7_walk = 1'b0;
+    level7_carry = level7_op.item;
+    if (!level7_op.replace) begin
+      if (level7_at_target) begin
+        ram_write = level7_valid;
+      end else begin
+        ram_write   = level7_valid && level7_swap;
+        level7_walk = 1'b1;
+        if (level7_swap) level7_carry = level7_own;
+      end
+    end else begin
+      ram_write = level7_valid;
+      if (level7_move) begin
+        ram_write_entry = leaf;
+        level7_walk = 1'b1;
+      end
+    end
+  end
+
+  // LEVEL 7 RAM PORT
+  always_comb begin
+    ram_address = pair_base;
+    if (ram_write) ram_address = level7_op.node[RAM_ADDR_W-1:0];
+    else if (ram_read1) ram_address = {fetch_op.node[RAM_ADDR_W-2:0], 1'b1};
+  end
+
+  assign ram_conflict = (ram_write && (ram_read0 || ram_read1)) || (ram_read0 && ram_read1);
+
+  shr_ram_1p #(
+      .WORDS(RAM_WORDS),
+      .WIDTH(ENTRY_W)
+  ) u_level7_ram (
+      .clk  (clk),
+      .ce   (ram_write || ram_read0 || ram_read1),
+      .we   (ram_write),
+      .addr (ram_address),
+      .wdata(ram_write_entry),
+      .rdata(ram_read_entry)
+  );
+
+  // LEAF
+  // The leaf has no children, so the level-7 step writes it directly.
+  always_ff @(posedge clk) begin
+    if (level7_valid && level7_walk) leaf <= level7_carry;
+  end
+
+  assign busy = fetch_valid || step_valid || level7_valid;
+
+endmodule
