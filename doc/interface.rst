@@ -103,8 +103,10 @@ Registers
 Registers are 32 bits wide at 4-byte offsets. Accesses complete with no wait
 states. A write must have all four ``pstrb`` bits set; a write with any other
 strobe pattern changes nothing and answers ``pslverr``. An access to an offset
-not listed answers ``pslverr`` and reads zero. ``pprot`` is ignored. Reserved
-bits read zero and ignore writes.
+not listed answers ``pslverr`` and reads zero. A write to a read-only register
+is ignored and answers OKAY. ``pprot`` is ignored. Reserved bits read zero and
+ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
+``STATUS.ASLEEP``, so both rings are off until software programs them.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +148,7 @@ bits read zero and ignore writes.
      - ``DESC_SIZE``
      - RW
      - [15:0] entries, 2 to 65,535. A write also sets ``DESC_HEAD`` and
-       ``DESC_TAIL`` to 0
+       ``DESC_TAIL`` to 0. A write of 0 or 1 is refused with ``pslverr``
    * - 0x01C
      - ``DESC_HEAD``
      - RO
@@ -168,7 +170,7 @@ bits read zero and ignore writes.
      - ``COMP_SIZE``
      - RW
      - [15:0] entries, 2 to 65,535. A write also sets ``COMP_HEAD`` and
-       ``COMP_TAIL`` to 0
+       ``COMP_TAIL`` to 0. A write of 0 or 1 is refused with ``pslverr``
    * - 0x030
      - ``COMP_HEAD``
      - RW
@@ -227,7 +229,8 @@ bits read zero and ignore writes.
 
 ``DESC_BASE_*``, ``DESC_SIZE``, ``COMP_BASE_*`` and ``COMP_SIZE`` can be
 written only while ``ENABLE`` is 0 and ``BUSY`` is 0; other writes to them are
-ignored and answer ``pslverr``. The counters wrap at 2^32. ``PERF_PASS1``
+ignored and answer ``pslverr``. The counters wrap at 2^32, and a clear wins
+over a count in the same cycle. ``PERF_JOBS`` counts records answered OKAY. ``PERF_PASS1``
 counts the cycles from the issue of a job's first pass-1 read to the receipt of
 its last selected page from the selector, and ``PERF_PASS2`` the cycles from
 the first pass-2 read to the issue of the job's last read.
@@ -427,8 +430,8 @@ Selection
 Page 0 and pages n − 4 to n − 1 are always selected. When n ≤ k + 5 every page
 is selected and pass 1 is skipped. Otherwise pass 1 scores pages 1 to n − 5 and
 the k pages with the highest scores are selected. A higher score wins, NaN
-ranks below every number, +0 and −0 are equal, and among equal scores the lower
-page index wins. The selected pages are processed in ascending order.
+ranks below every number, +0, −0 and subnormal scores are all equal to zero,
+and among equal scores the lower page index wins. The selected pages are processed in ascending order.
 
 Reads
 ~~~~~
@@ -494,8 +497,12 @@ taken. Jobs already in the job table run to completion and write their records.
 When none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
 completion slot. A failed completion slot is counted in ``COMP_TAIL`` like a
-written one. Software clears ``FATAL`` and writes ``ENABLE`` = 1, and fetching
-resumes at ``DESC_HEAD``.
+written one, but raises neither ``DONE`` nor ``ERROR``. ``FATAL_INFO`` keeps
+the first failure of a halt, and the halt completes only when no descriptor
+read is outstanding either. Software clears ``FATAL`` and writes ``ENABLE`` = 1,
+and fetching resumes at ``DESC_HEAD``. A write of ``ENABLE`` = 1 while a halt
+drains sets the bit but does not restart fetching, and the end of the drain
+clears it.
 
 Where requests meet
 -------------------
@@ -529,8 +536,9 @@ Power
 -----
 
 Every unit except the front end runs on its own gated clock. The clocks run
-while a descriptor is posted, being fetched or held, a job is in flight, or any
-read, W beat or B response is outstanding, and stop otherwise. No flop outside
+while a descriptor is posted (with ``ENABLE`` set), being fetched or held, a
+job is in flight, or any read, W beat or B response is outstanding, and stop
+otherwise. No flop outside
 the front end is enabled while the block is idle, and the SRAM chip enables are
 low.
 
