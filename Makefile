@@ -21,7 +21,7 @@ all: lint test elab
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
 lint:
-	verilator --lint-only -Wall -Wno-fatal -f $(RTL_F) -f $(MACROS_F) --top-module shr_attn lint/verilator.vlt
+	verilator --lint-only -Wall -f $(RTL_F) -f $(MACROS_F) --top-module shr_attn lint/verilator.vlt
 	slang -f $(RTL_F) -f $(MACROS_F) --top shr_attn
 
 clean:

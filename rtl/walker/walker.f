@@ -1,1 +1,6 @@
+rtl/walker/shr_walker_skid.sv
+rtl/walker/shr_walker_frame_addr.sv
+rtl/walker/shr_walker_frame_queue.sv
+rtl/walker/shr_walker_page_list.sv
+rtl/walker/shr_walker_merge.sv
 rtl/walker/shr_walker.sv

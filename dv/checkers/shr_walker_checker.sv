@@ -1,0 +1,152 @@
+// Assertions on the page walker's handshakes, read order, frame queue and hazard table.
+module shr_walker_checker
+  import shr_pkg::*;
+#(
+    localparam int unsigned FRAME_HI_BITS = ADDR_W - 9
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   rd_valid,
+    input logic                                   rd_ready,
+    input rd_req_t                                rd_req,
+    input logic                                   issue_load,
+    input rd_req_t                                issue_req,
+    input logic                                   summary_wr_valid,
+    input logic                                   summary_wr_ready,
+    input wr_beat_t                               summary_wr,
+    input logic                                   list_wr_valid,
+    input logic                                   list_wr_ready,
+    input wr_beat_t                               list_wr,
+    input logic                                   beat_valid,
+    input logic                                   beat_ready,
+    input logic                                   scan_valid,
+    input logic                                   scan_ready,
+    input logic     [     3:0]                    fq_used,
+    input logic     [     3:0]                    fq_key_lead,
+    input logic                                   fq_alloc,
+    input logic                                   fq_space,
+    input logic     [JOBS-1:0]                    hazard_valid,
+    input logic     [JOBS-1:0][FRAME_HI_BITS-1:0] hazard_frame_hi,
+    input logic                                   hazard_make,
+    input job_t                                   job
+);
+
+  localparam int unsigned FRAME_SLOTS = 8;
+  localparam int unsigned SUMMARY_UNITS = SUMMARY_OFFSET / 512;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic rd_take;
+  logic after_end;
+  job_t last_job;
+  logic summary_hazard;
+
+  assign rd_take = rd_valid && rd_ready;
+
+  // HANDSHAKE STABILITY
+  rd_stable :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_req));
+  summary_wr_stable :
+  assert property (summary_wr_valid && !summary_wr_ready |=> summary_wr_valid && $stable(
+      summary_wr
+  ));
+  list_wr_stable :
+  assert property (list_wr_valid && !list_wr_ready |=> list_wr_valid && $stable(list_wr));
+
+  // READ SHAPES
+  rd_class_is_walker :
+  assert property (rd_valid |-> rd_req.tag.cls != CLASS_DESC);
+  end_marker_has_no_beats :
+  assert property (rd_valid && rd_req.tag.cls inside {CLASS_END_ATTEND, CLASS_END_APPEND} |->
+                   rd_req.len == '0);
+  summary_is_one_burst :
+  assert property (rd_valid && rd_req.tag.cls inside {CLASS_SUMMARY, CLASS_APPEND_SUMMARY} |->
+                   rd_req.len == 3'd7 && rd_req.addr[8:0] == '0);
+  burst_stays_in_512_bytes :
+  assert property (rd_valid && !(rd_req.tag.cls inside {CLASS_END_ATTEND, CLASS_END_APPEND}) |->
+                   {1'b0, rd_req.addr[8:6]} + {1'b0, rd_req.len} <= 4'd7);
+
+  // JOB ORDER
+  // Every read of a job comes before its end marker, and the next job starts only after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_end <= 1'b1;
+      last_job  <= '0;
+    end else if (rd_take) begin
+      after_end <= rd_req.tag.cls inside {CLASS_END_ATTEND, CLASS_END_APPEND};
+      last_job  <= rd_req.tag.job;
+    end
+  end
+
+  reads_in_job_order :
+  assert property (rd_take && !after_end |-> rd_req.tag.job == last_job);
+
+  // FRAME QUEUE
+  frame_queue_bounded :
+  assert property (fq_used <= 4'(FRAME_SLOTS));
+  frame_queue_no_overflow :
+  assert property (fq_alloc |-> fq_space);
+  key_lead_bounded :
+  assert property (fq_key_lead <= 4'd2);
+
+  // HAZARD TABLE
+  always_comb begin
+    summary_hazard = 1'b0;
+    for (int entry = 0; entry < JOBS; entry++) begin
+      if (hazard_valid[entry] && job_t'(entry) != job &&
+          hazard_frame_hi[entry] + FRAME_HI_BITS'(SUMMARY_UNITS) ==
+          issue_req.addr[ADDR_W-1:9]) begin
+        summary_hazard = 1'b1;
+      end
+    end
+  end
+
+  // The table has one entry per job tag, so it can hold no more than four; an entry must
+  // never be made again while it is still set.
+  hazard_entry_not_reused :
+  assert property (hazard_make |-> !hazard_valid[job]);
+  no_summary_read_on_hazard :
+  assert property (issue_load &&
+                   issue_req.tag.cls inside {CLASS_SUMMARY, CLASS_APPEND_SUMMARY} |->
+                   !summary_hazard);
+
+  // COVERAGE OF THE STALLS
+  hazard_stall_seen :
+  cover property (hazard_valid != '0 && !issue_load);
+  stream_backpressure_seen :
+  cover property (beat_valid && !beat_ready);
+  scan_backpressure_seen :
+  cover property (scan_valid && !scan_ready);
+
+endmodule
+
+bind shr_walker shr_walker_checker u_walker_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_valid        (walker_axi_rd_valid),
+    .rd_ready        (axi_walker_rd_ready),
+    .rd_req          (walker_axi_rd_req),
+    .issue_load      (issue_load),
+    .issue_req       (issue_req),
+    .summary_wr_valid(walker_axi_summary_wr_valid),
+    .summary_wr_ready(axi_walker_summary_wr_ready),
+    .summary_wr      (walker_axi_summary_wr),
+    .list_wr_valid   (walker_axi_list_wr_valid),
+    .list_wr_ready   (axi_walker_list_wr_ready),
+    .list_wr         (walker_axi_list_wr),
+    .beat_valid      (axi_walker_beat_valid),
+    .beat_ready      (walker_axi_beat_ready),
+    .scan_valid      (topk_walker_scan_valid),
+    .scan_ready      (walker_topk_scan_ready),
+    .fq_used         (u_frame_queue.used),
+    .fq_key_lead     (fq_key_lead),
+    .fq_alloc        (produce),
+    .fq_space        (fq_space),
+    .hazard_valid    (hazard_valid_q),
+    .hazard_frame_hi (hazard_frame_hi_q),
+    .hazard_make     (app_key_issue),
+    .job             (job_q)
+);
