@@ -79,7 +79,9 @@ to 8 beats, and never crosses a 512-byte boundary. ``axcache`` is 4'b0011 and
 ``axprot`` is 0. Every write uses ID 0, has all strobes set, and its W beats
 follow its AW in order. Read IDs are the reorder-buffer slot numbers (0 to 63).
 Up to 64 reads can be outstanding. The block accepts R beats of different IDs
-in any order and interleaved, and always keeps ``bready`` high. ``rready``
+in any order and interleaved. ``bready`` is high whenever the unit clocks run
+(see Power) and low while they are stopped, when no write is outstanding.
+``rready``
 falls only for a few cycles, one beat before a write skid buffer of the reorder
 buffer could overflow.
 

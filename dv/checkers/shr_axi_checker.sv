@@ -90,6 +90,19 @@ module shr_axi_checker
     input logic out_pop
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned USED_W = SLOT_W + 2;
 
@@ -108,7 +121,7 @@ module shr_axi_checker
 
   // AXI HANDSHAKE STABILITY
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen}
@@ -116,46 +129,46 @@ module shr_axi_checker
   else $error("AR changed before arready");
 
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       {m_axi_awaddr, m_axi_awlen}
   ))
   else $error("AW changed before awready");
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wlast}
   ))
   else $error("W changed before wready");
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
       m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0 && m_axi_arlen < 8'd8 &&
       m_axi_araddr[5:0] == '0 && {1'b0, m_axi_araddr[8:6]} + m_axi_arlen[3:0] < 4'd8)
   else $error("AR fields out of the AXI rules");
 
   a_aw_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       m_axi_awvalid |-> m_axi_awid == '0 && m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 &&
       m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 && m_axi_awlen < 8'd8)
   else $error("AW fields out of the AXI rules");
 
   a_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> &m_axi_wstrb)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_axi_wvalid |-> &m_axi_wstrb)
   else $error("W strobes not all set");
 
   // DELIVERED STREAM STABILITY
   a_fe_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       axi_fe_beat_valid && !fe_axi_beat_ready |=> axi_fe_beat_valid && $stable(
       axi_fe_beat
   ))
   else $error("front-end beat changed before ready");
 
   a_walker_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       axi_walker_beat_valid && !walker_axi_beat_ready |=> axi_walker_beat_valid &&
       $stable(
       axi_walker_beat
@@ -163,31 +176,31 @@ module shr_axi_checker
   else $error("walker beat changed before ready");
 
   a_mul_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       axi_mul_beat_valid && !mul_axi_beat_ready |=> axi_mul_beat_valid && $stable(
       axi_mul_beat
   ))
   else $error("multiply-array beat changed before ready");
 
   a_one_consumer :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
       {axi_fe_beat_valid, axi_walker_beat_valid, axi_mul_beat_valid}
   ))
   else $error("more than one consumer offered the head beat");
 
   // REQUEST AND CLIENT READIES
   a_one_request_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !(axi_fe_rd_ready && axi_walker_rd_ready))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(axi_fe_rd_ready && axi_walker_rd_ready))
   else $error("both request ports ready");
 
   a_one_client_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
       {axi_output_wr_ready, axi_walker_summary_wr_ready, axi_walker_list_wr_ready, axi_fe_wr_ready}
   ))
   else $error("more than one write client ready");
 
   a_bready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(rst_n) |-> m_axi_bready)
   else $error("bready low out of reset");
 
   // REPORT PULSES
@@ -205,22 +218,22 @@ module shr_axi_checker
       axi_fe_b_valid;
 
   a_read_beat_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_fe_read_beat == $past(r_accept))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_read_beat == $past(r_accept))
   else $error("read-beat pulse does not follow the R handshake");
 
   // The notice leaves two flops after the beat: the R input stage and its own.
   a_error_notice :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_walker_rd_error_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_walker_rd_error_valid |-> $past(
       r_error, 2
   ))
   else $error("read error notice without a failing R beat");
 
   a_b_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) b_pulse == $past(b_accept))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) b_pulse == $past(b_accept))
   else $error("B pulses do not follow the B handshakes one to one");
 
   a_b_one_client :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
       {axi_output_b_valid, axi_walker_summary_b_valid, axi_walker_list_b_valid, axi_fe_b_valid}
   ))
   else $error("B pulse to more than one client");
@@ -238,11 +251,11 @@ module shr_axi_checker
   end
 
   a_id_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_accept |-> !id_outstanding[m_axi_arid])
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ar_accept |-> !id_outstanding[m_axi_arid])
   else $error("AR issued with ID %0d still outstanding", m_axi_arid);
 
   a_r_known_id :
-  assert property (@(posedge clk) disable iff (!rst_n) r_accept |-> id_outstanding[m_axi_rid])
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) r_accept |-> id_outstanding[m_axi_rid])
   else $error("R beat for ID %0d with no read outstanding", m_axi_rid);
 
   // SLOT ORDER
@@ -302,24 +315,24 @@ module shr_axi_checker
   end
 
   a_delivery_order :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_accept |-> delivery_in_order)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) stream_accept |-> delivery_in_order)
   else $error("beat delivered out of slot order");
 
   // SKID AND OUTPUT QUEUE BOUNDS
   for (genvar bank = 0; bank < 2; bank++) begin : g_skid
     a_skid_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         skid_count[bank] <= SKID_COUNT_W'(SKID_DEPTH))
     else $error("skid queue %0d over its depth", bank);
 
     a_skid_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         skid_push[bank] && skid_count[bank] == SKID_COUNT_W'(SKID_DEPTH) |-> skid_write[bank])
     else $error("beat pushed into full skid queue %0d", bank);
   end
 
   a_out_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       out_push && out_count == OUT_COUNT_W'(OUT_DEPTH) |-> out_pop)
   else $error("beat pushed into the full output queue");
 
@@ -360,17 +373,17 @@ module shr_axi_checker
   end
 
   a_idle_means_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       !axi_fe_busy |-> slots_in_use == '0 && reads_outstanding == '0 &&
       writes_outstanding == '0 && !write_in_burst)
   else $error("busy low with traffic outstanding");
 
   a_slots_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) slots_in_use <= USED_W'(ROB_SLOTS))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) slots_in_use <= USED_W'(ROB_SLOTS))
   else $error("more than %0d slots in use", ROB_SLOTS);
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_accept |-> writes_outstanding != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) b_accept |-> writes_outstanding != '0)
   else $error("B response with no write outstanding");
 
 endmodule

@@ -15,10 +15,23 @@ module shr_fifo_checker #(
     input logic [COUNT_BITS-1:0] count
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed);
 
   logic push;
   logic pop;

@@ -45,6 +45,19 @@ module shr_frontend_checker
     input logic     [       JOBS-1:0] job_runs
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   // RESET
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -61,7 +74,7 @@ module shr_frontend_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed);
 
   // APB
   apb_access_stable :

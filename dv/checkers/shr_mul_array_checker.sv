@@ -32,6 +32,19 @@ module shr_mul_array_checker
     input logic                                        key_meta_valid_s4
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   logic       load_any;
   logic [3:0] head_token;
   logic       head_lane_class;
@@ -65,20 +78,20 @@ module shr_mul_array_checker
 
   // HANDSHAKES
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       axi_mul_beat_valid && !mul_axi_beat_ready |=> axi_mul_beat_valid && $stable(
       axi_mul_beat
   ))
   else fail("stream beat changed before it was taken");
 
   a_beat_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       axi_mul_beat_valid |-> axi_mul_beat.tag.cls inside {CLASS_QUERY, CLASS_SUMMARY, CLASS_KEY,
           CLASS_VALUE, CLASS_END_ATTEND})
   else fail("beat of a class the array does not take");
 
   a_score_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mul_topk_score_valid && !topk_mul_score_ready |=>
           mul_topk_score_valid && $stable(
       mul_topk_score
@@ -86,7 +99,7 @@ module shr_mul_array_checker
   else fail("score dropped or changed under backpressure");
 
   a_logit_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mul_softmax_logit_valid && !softmax_mul_logit_ready |=>
           mul_softmax_logit_valid && $stable(
       mul_softmax_logit
@@ -94,7 +107,7 @@ module shr_mul_array_checker
   else fail("logit dropped or changed under backpressure");
 
   a_product_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mul_output_product_valid && !output_mul_product_ready |=>
           mul_output_product_valid && $stable(
       mul_output_product
@@ -102,7 +115,7 @@ module shr_mul_array_checker
   else fail("product dropped or changed under backpressure");
 
   a_prob_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       softmax_mul_prob_valid && !mul_softmax_prob_ready |=>
           softmax_mul_prob_valid && $stable(
       softmax_mul_prob
@@ -110,64 +123,64 @@ module shr_mul_array_checker
   else fail("probability page changed before it was taken");
 
   a_prob_ready_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mul_softmax_prob_ready |-> softmax_mul_prob_valid)
   else fail("probability ready without a page on offer");
 
   a_prob_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mul_softmax_prob_ready |=> !mul_softmax_prob_ready)
   else fail("probability ready held for two cycles");
 
   // OPERAND ISOLATION
   a_load_with_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       load_any |-> beat_valid_s0 && beat_take_s0 && !beat_s0.error && head_lane_class)
   else fail("lane operands loaded without a valid summary, K or V beat");
 
   a_load_active_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       load_any |-> (head_load_s0 >> head_heads) == '0)
   else fail("lane of an inactive head loaded");
 
   a_load_all_active_heads :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       load_any |-> head_load_s0 == HEADS'((1 << head_heads) - 1))
   else fail("an active head skipped a beat");
 
   a_masked_no_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       beat_valid_s0 && beat_s0.tag.cls inside {CLASS_KEY, CLASS_VALUE} &&
           {1'b0, head_token} >= beat_s0.tag.tokens |-> !load_any)
   else fail("masked token loaded lane operands");
 
   a_value_with_prob :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       load_any && beat_s0.tag.cls == CLASS_VALUE |-> softmax_mul_prob_valid &&
           softmax_mul_prob.job == beat_s0.tag.job && softmax_mul_prob.page == beat_s0.tag.page)
   else fail("V beat loaded without its page's probabilities");
 
   a_query_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       beat_valid_s0 && beat_s0.tag.cls == CLASS_QUERY && !beat_s0.error |->
           32'(beat_s0.tag.page) < HEADS && 32'(beat_s0.beat) < GROUPS)
   else fail("query beat outside the query registers");
 
   // RESERVATIONS AND PIPELINES
   a_score_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(score_count_q) <= SCORE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) 32'(score_count_q) <= SCORE_DEPTH)
   else fail("score queue over-reserved");
 
   a_logit_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(logit_count_q) <= LOGIT_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) 32'(logit_count_q) <= LOGIT_DEPTH)
   else fail("logit queue over-reserved");
 
   a_product_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(product_count_q) <= PRODUCT_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) 32'(product_count_q) <= PRODUCT_DEPTH)
   else fail("product queue over-reserved");
 
   a_tree_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       !(summary_meta_valid_s3 && key_meta_valid_s4))
   else fail("summary and key beats met at the second tree level");
 

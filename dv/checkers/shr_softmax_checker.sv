@@ -42,10 +42,23 @@ module shr_softmax_checker
     input job_t                               sum_head_job
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed);
 
   // The logit ready rises on the first edge after reset.
   logic settled;

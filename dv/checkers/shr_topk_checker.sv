@@ -19,9 +19,22 @@ module shr_topk_checker
     input logic                heap_ram_conflict
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   // SCORE INPUT
   score_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mul_topk_score_valid && !topk_mul_score_ready |=>
           mul_topk_score_valid && $stable(
       mul_topk_score
@@ -29,12 +42,12 @@ module shr_topk_checker
   else $error("score changed or dropped before it was taken");
 
   op_only_on_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       op_enter |-> mul_topk_score_valid && topk_mul_score_ready && !mul_topk_score.end_marker)
   else $error("heap operation entered without an accepted score");
 
   op_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) op_enter |=> !op_enter [* (OP_SPACING - 1)])
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) op_enter |=> !op_enter [* (OP_SPACING - 1)])
   else $error("heap operations closer than %0d cycles", OP_SPACING);
 
   ready_low_in_reset :
@@ -43,20 +56,20 @@ module shr_topk_checker
 
   // HEAP AND BITMAP
   heap_size :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= node_t'(topk))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count <= node_t'(topk))
   else $error("heap holds %0d entries with k = %0d", count, topk);
 
   record_not_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) op_enter |-> !record_busy || record_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) op_enter |-> !record_busy || record_done)
   else $error("bitmap record overwritten before it finished");
 
   level7_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !heap_ram_conflict)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !heap_ram_conflict)
   else $error("two accesses to the level-7 RAM in one cycle");
 
   // SCAN OUTPUT
   scan_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       topk_walker_scan_valid && !walker_topk_scan_ready |=>
           topk_walker_scan_valid && $stable(
       topk_walker_scan
@@ -68,7 +81,7 @@ module shr_topk_checker
   else $error("scan valid high in reset");
 
   none_is_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       topk_walker_scan_valid && topk_walker_scan.none |-> topk_walker_scan.last)
   else $error("scan item with none but not last");
 
@@ -87,7 +100,7 @@ module shr_topk_checker
   end
 
   scan_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       topk_walker_scan_valid && previous_valid |-> topk_walker_scan.page > previous_page &&
           !topk_walker_scan.none)
   else $error("scan page %0d after page %0d", topk_walker_scan.page, previous_page);

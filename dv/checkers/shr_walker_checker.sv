@@ -31,13 +31,26 @@ module shr_walker_checker
     input job_t                                   job
 );
 
+  // Properties start one edge after reset, so that $past and |=> never reach
+  // back into reset or across the stopped clock before it.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
   localparam int unsigned FRAME_SLOTS = 8;
   localparam int unsigned SUMMARY_UNITS = SUMMARY_OFFSET / 512;
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed);
 
   logic rd_take;
   logic after_end;
