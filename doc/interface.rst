@@ -76,8 +76,9 @@ AXI rules
 
 Every burst is INCR (``axburst`` = 1) of 64-byte beats (``axsize`` = 6) with 1
 to 8 beats, and never crosses a 512-byte boundary. ``axcache`` is 4'b0011 and
-``axprot`` is 0. Every write uses ID 0, has all strobes set, and its W beats
-follow its AW in order. Read IDs are the reorder-buffer slot numbers (0 to 63).
+``axprot`` is 0. Every write uses ID 0 and has all strobes set. W bursts are
+sent in the order of their AWs; as AXI4 allows, a W beat can be accepted
+before its AW when ``awready`` is held low. Read IDs are the reorder-buffer slot numbers (0 to 63).
 Up to 64 reads can be outstanding. The block accepts R beats of different IDs
 in any order and interleaved. ``bready`` is high whenever the unit clocks run
 (see Power) and low while they are stopped, when no write is outstanding.
