@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/shr_model_pkg.sv

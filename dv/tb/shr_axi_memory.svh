@@ -1,0 +1,253 @@
+// AXI4 subordinate memory with long read latency, reordering and error ranges.
+
+class shr_read_burst;
+  int id;
+  longint unsigned addr;
+  int beats;
+  int sent;
+  longint unsigned ready_cycle;
+  shr_line_t data[8];
+  logic [1:0] resp[8];
+endclass
+
+class shr_write_burst;
+  longint unsigned addr;
+  int beats;
+  int received;
+  shr_line_t data[8];
+  logic [1:0] resp;
+  longint unsigned ready_cycle;
+endclass
+
+class shr_axi_memory;
+
+  virtual shr_axi_if vif;
+  shr_memory_image memory;
+  shr_random rng;
+
+  // SETTINGS
+  int read_latency;  // cycles from AR to the first R beat
+  int write_latency;  // cycles from the last W beat to B
+  bit backpressure;  // random stalls on AR, R, AW, W and B
+  int stall_percent;
+  bit reorder;  // bursts of different IDs return in any order
+  bit interleave;  // beats of different IDs interleave on R
+
+  // STATE
+  shr_read_burst reads[$];
+  shr_read_burst current;  // burst whose beat is on R
+  shr_write_burst addresses[$];  // AW taken, W not complete
+  shr_write_burst responses[$];  // W complete, B not yet taken
+  shr_line_t early_beats[$];  // W beats ahead of their AW
+  bit early_last[$];
+  bit r_valid;
+  bit b_valid;
+  bit ar_ready;
+  bit aw_ready;
+  bit w_ready;
+
+  function new(virtual shr_axi_if vif, shr_memory_image memory, shr_random rng);
+    this.vif = vif;
+    this.memory = memory;
+    this.rng = rng;
+    read_latency = 300;
+    write_latency = 20;
+    backpressure = 0;
+    stall_percent = 30;
+    reorder = 1;
+    interleave = 0;
+  endfunction
+
+  // Drops every transaction in flight, as a reset of the memory system does.
+  function void abandon();
+    reads.delete();
+    addresses.delete();
+    responses.delete();
+    early_beats.delete();
+    early_last.delete();
+    current = null;
+    r_valid = 0;
+    b_valid = 0;
+  endfunction
+
+  function bit stall();
+    return backpressure && rng.chance(stall_percent);
+  endfunction
+
+  task run();
+    abandon();
+    drive_idle();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        abandon();
+        drive_idle();
+      end else begin
+        step();
+      end
+    end
+  endtask
+
+  function void drive_idle();
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.rlast <= 1'b0;
+    vif.rid <= '0;
+    vif.rresp <= '0;
+    vif.rdata <= '0;
+    vif.bvalid <= 1'b0;
+    vif.bid <= '0;
+    vif.bresp <= '0;
+    ar_ready = 0;
+    aw_ready = 0;
+    w_ready  = 0;
+  endfunction
+
+  // One clock edge: take what was handshaken, then choose what to offer next.
+  function void step();
+    take_read_address();
+    take_read_beat();
+    take_write_address();
+    take_write_data();
+    take_write_response();
+    offer_read_beat();
+    offer_write_response();
+    ar_ready = !stall();
+    aw_ready = !stall();
+    w_ready  = !stall();
+    vif.arready <= ar_ready;
+    vif.awready <= aw_ready;
+    vif.wready  <= w_ready;
+  endfunction
+
+  // READS
+  function void take_read_address();
+    shr_read_burst burst;
+    if (!(vif.arvalid && ar_ready)) return;
+    burst = new();
+    burst.id = int'(vif.arid);
+    burst.addr = 64'(vif.araddr);
+    burst.beats = int'(vif.arlen) + 1;
+    if (burst.beats > 8) burst.beats = 8;
+    burst.sent = 0;
+    burst.ready_cycle = vif.cycle + 64'(read_latency);
+
+    // data is taken when the address is accepted
+    for (int beat = 0; beat < burst.beats; beat++) begin
+      burst.data[beat] = memory.read_line(burst.addr + 64 * beat);
+      burst.resp[beat] = memory.read_resp(burst.addr + 64 * beat);
+    end
+    reads.push_back(burst);
+  endfunction
+
+  function void take_read_beat();
+    if (!(r_valid && vif.rready)) return;
+    current.sent++;
+    if (current.sent == current.beats) begin
+      foreach (reads[i]) begin
+        if (reads[i] == current) begin
+          reads.delete(i);
+          break;
+        end
+      end
+      current = null;
+    end
+    r_valid = 0;
+  endfunction
+
+  function void offer_read_beat();
+    shr_read_burst eligible[$];
+    if (r_valid) return;
+    if (stall()) begin
+      vif.rvalid <= 1'b0;
+      return;
+    end
+    if (current == null || interleave) begin
+      foreach (reads[i]) begin
+        bit blocked;
+        if (reads[i].ready_cycle > vif.cycle) continue;
+        blocked = 0;
+        for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) blocked = 1;
+        if (!blocked) eligible.push_back(reads[i]);
+      end
+      if (eligible.size() == 0) begin
+        vif.rvalid <= 1'b0;
+        return;
+      end
+      current = reorder ? eligible[rng.below(eligible.size())] : eligible[0];
+    end
+    r_valid = 1;
+    vif.rvalid <= 1'b1;
+    vif.rid <= 6'(current.id);
+    vif.rdata <= current.data[current.sent];
+    vif.rresp <= current.resp[current.sent];
+    vif.rlast <= (current.sent == current.beats - 1);
+  endfunction
+
+  // WRITES
+  function void take_write_address();
+    shr_write_burst burst;
+    if (!(vif.awvalid && aw_ready)) return;
+    burst = new();
+    burst.addr = 64'(vif.awaddr);
+    burst.beats = int'(vif.awlen) + 1;
+    if (burst.beats > 8) burst.beats = 8;
+    burst.received = 0;
+    addresses.push_back(burst);
+    while (early_beats.size() > 0 && addresses.size() > 0) begin
+      accept_beat(early_beats.pop_front(), early_last.pop_front());
+    end
+  endfunction
+
+  function void take_write_data();
+    if (!(vif.wvalid && w_ready)) return;
+    if (addresses.size() == 0) begin
+      early_beats.push_back(vif.wdata);
+      early_last.push_back(vif.wlast);
+      return;
+    end
+    accept_beat(vif.wdata, vif.wlast);
+  endfunction
+
+  function void accept_beat(shr_line_t data, bit last);
+    shr_write_burst burst;
+    burst = addresses[0];
+    burst.data[burst.received] = data;
+    burst.received++;
+    if (burst.received == burst.beats || last) begin
+      void'(addresses.pop_front());
+      burst.resp = memory.burst_write_resp(burst.addr, burst.beats);
+      burst.ready_cycle = vif.cycle + 64'(write_latency);
+      responses.push_back(burst);
+    end
+  endfunction
+
+  // The write lands in memory when its B is taken, so a read issued before
+  // the response may still see the old data.
+  function void take_write_response();
+    shr_write_burst burst;
+    if (!(b_valid && vif.bready)) return;
+    burst = responses.pop_front();
+    if (burst.resp == 2'b00) begin
+      for (int beat = 0; beat < burst.beats; beat++) begin
+        memory.write_line(burst.addr + 64 * beat, burst.data[beat]);
+      end
+    end
+    b_valid = 0;
+  endfunction
+
+  function void offer_write_response();
+    if (b_valid) return;
+    if (responses.size() == 0 || responses[0].ready_cycle > vif.cycle || stall()) begin
+      vif.bvalid <= 1'b0;
+      return;
+    end
+    b_valid = 1;
+    vif.bvalid <= 1'b1;
+    vif.bid <= '0;
+    vif.bresp <= responses[0].resp;
+  endfunction
+
+endclass

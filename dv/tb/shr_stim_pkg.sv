@@ -1,0 +1,230 @@
+// Stimulus for the attention engine: a seeded generator and job contexts in memory.
+package shr_stim_pkg;
+
+  import shr_model_pkg::*;
+
+  // Same sequence in every simulator for a given seed.
+  class shr_random;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed;
+    endfunction
+
+    function longint unsigned next();
+      state = state + 64'h9e37_79b9_7f4a_7c15;
+      return shr_memory_image::mix(state);
+    endfunction
+
+    function int below(int limit);
+      if (limit <= 1) return 0;
+      return int'(next() % longint'(limit));
+    endfunction
+
+    function int range(int low, int high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int percent);
+      return below(100) < percent;
+    endfunction
+
+    // BF16 with random sign and mantissa, biased exponent low to low + span - 1
+    function logic [15:0] bf16(int exponent_low, int span, bit negative_only = 0);
+      logic [15:0] value;
+      longint unsigned bits;
+      bits = next();
+      value[15] = negative_only ? 1'b1 : bits[0];
+      value[14:7] = 8'(exponent_low + below(span));
+      value[6:0] = bits[8+:7];
+      return value;
+    endfunction
+
+    // Mostly ordinary values with zeros, subnormals, infinities and NaNs mixed in
+    function logic [15:0] special_bf16(bit finite_only = 0);
+      logic [15:0] value;
+      value = 16'(next());
+      case (below(
+          finite_only ? 2 : 10
+      ))
+        0: value[14:0] = 15'h0000;
+        1: value[14:7] = 8'h00;
+        2: value[14:0] = 15'h7f80;
+        3: value[14:7] = 8'hff;
+        default: value[14:7] = 8'(120 + below(10));
+      endcase
+      return value;
+    endfunction
+  endclass
+
+  // SUMMARY PROFILES
+  typedef enum int {
+    SUMMARY_RANDOM,  // random bounds around zero
+    SUMMARY_KEYS,  // true minimum and maximum of the hashed keys
+    SUMMARY_EQUAL,  // one summary for every page
+    SUMMARY_LINE_LEADERS,  // pages 16i score far above the rest
+    SUMMARY_SPECIAL  // random, with zeros, subnormals, infinities and NaNs
+  } shr_summary_e;
+
+  // One context: a block table, frames with summaries, and a query.
+  class shr_context;
+    longint unsigned block_table;
+    longint unsigned pool;
+    longint unsigned query;
+    longint unsigned output_addr;
+    longint unsigned page_list_addr;
+    int pages;
+    int heads;
+    int length;
+    longint unsigned frames[];
+
+    // Places the block table, frames, query, output and page list from base up.
+    function void place(longint unsigned base, int pages, int heads, int length);
+      this.pages = pages;
+      this.heads = heads;
+      this.length = length;
+      block_table = base;
+      query = block_table + ((4 * pages + 4095) / 4096) * 4096;
+      output_addr = query + 4096;
+      page_list_addr = output_addr + 4096;
+      pool = page_list_addr + 4096;
+    endfunction
+
+    // Frames are a shuffle of 0 to pages - 1.
+    function void build(shr_memory_image memory, shr_random rng, shr_summary_e profile,
+                        bit negative_query);
+      frames = new[pages];
+      foreach (frames[i]) frames[i] = i;
+      for (int i = pages - 1; i > 0; i--) begin
+        int j;
+        longint unsigned swap;
+        j = rng.below(i + 1);
+        swap = frames[i];
+        frames[i] = frames[j];
+        frames[j] = swap;
+      end
+      for (int page = 0; page < pages; page++) begin
+        memory.write_word(block_table + 4 * page, 32'(frames[page]));
+      end
+      write_query(memory, rng, negative_query, profile == SUMMARY_SPECIAL);
+      write_summaries(memory, rng, profile);
+    endfunction
+
+    function longint unsigned frame_addr(int page);
+      return pool + 8704 * frames[page];
+    endfunction
+
+    function void write_query(shr_memory_image memory, shr_random rng, bit negative, bit special);
+      for (int head = 0; head < heads; head++) begin
+        for (int c = 0; c < 128; c++) begin
+          logic [15:0] value;
+          value = rng.bf16(124, 4, negative);
+          if (special && rng.chance(3)) value = rng.special_bf16(1);
+          memory.write_half(query + 256 * head + 2 * c, value);
+        end
+      end
+    endfunction
+
+    function void write_summaries(shr_memory_image memory, shr_random rng, shr_summary_e profile);
+      shr_line_t shared[8];
+      for (int beat = 0; beat < 8; beat++) shared[beat] = random_summary_beat(rng, 124, 4);
+      for (int page = 0; page < pages; page++) begin
+        longint unsigned base;
+        base = frame_addr(page) + 8192;
+        for (int beat = 0; beat < 8; beat++) begin
+          shr_line_t line;
+          case (profile)
+            SUMMARY_EQUAL: line = shared[beat];
+            SUMMARY_KEYS: line = key_summary_beat(memory, page, beat);
+            SUMMARY_LINE_LEADERS: line = random_summary_beat(rng, (page % 16 == 0) ? 131 : 118, 2);
+            SUMMARY_SPECIAL: begin
+              line = random_summary_beat(rng, 124, 4);
+              for (int i = 0; i < 32; i++) begin
+                if (rng.chance(1)) line[16*i+:16] = rng.special_bf16();
+              end
+            end
+            default: line = random_summary_beat(rng, 124, 4);
+          endcase
+          memory.write_line(base + 64 * beat, line);
+        end
+      end
+    endfunction
+
+    // Minimum in the low half at or below zero, maximum in the high half at or above.
+    function shr_line_t random_summary_beat(shr_random rng, int exponent_low, int span);
+      shr_line_t line;
+      for (int i = 0; i < 16; i++) begin
+        logic [15:0] low;
+        logic [15:0] high;
+        low  = rng.bf16(exponent_low, span);
+        high = rng.bf16(exponent_low, span);
+        if (rng.chance(80)) low[15] = 1'b1;
+        if (rng.chance(80)) high[15] = 1'b0;
+        if (shr_ref_fp::greater({low, 16'd0}, {high, 16'd0})) begin
+          line[16*i+:16] = high;
+          line[256+16*i+:16] = low;
+        end else begin
+          line[16*i+:16] = low;
+          line[256+16*i+:16] = high;
+        end
+      end
+      return line;
+    endfunction
+
+    function shr_line_t key_summary_beat(shr_memory_image memory, int page, int beat);
+      shr_line_t line;
+      int valid;
+      valid = (page == pages - 1) ? length - 16 * (pages - 1) : 16;
+      for (int i = 0; i < 16; i++) begin
+        logic [15:0] low;
+        logic [15:0] high;
+        int channel;
+        channel = 16 * beat + i;
+        for (int token = 0; token < valid; token++) begin
+          logic [15:0] key;
+          key  = memory.read_half(frame_addr(page) + 256 * token + 2 * channel);
+          low  = (token == 0) ? key : shr_ref_fp::min_bf16(low, key);
+          high = (token == 0) ? key : shr_ref_fp::max_bf16(high, key);
+        end
+        line[16*i+:16] = low;
+        line[256+16*i+:16] = high;
+      end
+      return line;
+    endfunction
+
+    // Rows at or past the valid count of the last page hold infinities and NaNs.
+    function void poison_unused_rows(shr_memory_image memory);
+      int valid;
+      valid = length - 16 * (pages - 1);
+      for (int token = valid; token < 16; token++) begin
+        for (int group = 0; group < 4; group++) begin
+          shr_line_t line;
+          for (int i = 0; i < 32; i++) begin
+            case ((token + i) % 3)
+              0: line[16*i+:16] = 16'h7f80;
+              1: line[16*i+:16] = 16'hff80;
+              default: line[16*i+:16] = 16'h7fc1;
+            endcase
+          end
+          memory.write_line(frame_addr(pages - 1) + 256 * token + 64 * group, line);
+          memory.write_line(frame_addr(pages - 1) + 4096 + 256 * token + 64 * group, line);
+        end
+      end
+    endfunction
+
+    // Zeros and subnormals, or with finite_only clear also infinities and NaNs, in
+    // a few key and value elements of random pages
+    function void sprinkle_specials(shr_memory_image memory, shr_random rng, int count,
+                                    bit finite_only);
+      repeat (count) begin
+        longint unsigned addr;
+        shr_line_t line;
+        addr = frame_addr(rng.below(pages)) + 4096 * rng.below(2) + 64 * rng.below(64);
+        line = memory.read_line(addr);
+        line[16*rng.below(32)+:16] = rng.special_bf16(finite_only);
+        memory.write_line(addr, line);
+      end
+    endfunction
+  endclass
+
+endpackage

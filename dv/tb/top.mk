@@ -1,0 +1,79 @@
+# Top-level tests: the whole design, its checkers and the class-based testbench.
+
+TB_BUILD := $(BUILD)/tb
+TB_F := dv/tb/tb.f
+TB_CHECKERS = $(sort $(wildcard dv/checkers/*.sv))
+TB_SOURCES = -f $(RTL_F) -f $(MACROS_F) $(TB_CHECKERS) -f $(TB_F)
+
+# Each test has its own fixed seed. The random-start test runs the smoke job
+# with every flop of the design starting from a random value.
+TOP_TEST_SEEDS := \
+  smoke:11 \
+  random:12 \
+  back-to-back:13 \
+  short-context:14 \
+  one-token:15 \
+  equal-scores:16 \
+  negative-query:17 \
+  new-line:18 \
+  standard:19 \
+  append:20 \
+  errors:21 \
+  reset:22 \
+  fatal:24 \
+  registers:25 \
+  ring-full:26 \
+  random-start:23
+
+top_test_name = $(word 1,$(subst :, ,$(1)))
+top_test_seed = $(word 2,$(subst :, ,$(1)))
+
+TOP_TESTS += $(foreach test,$(TOP_TEST_SEEDS),top-$(call top_test_name,$(test)))
+
+# A run passes only when the simulator exits 0 and the closing line reports no
+# failure. Assertion failures of the checkers are added to the testbench's count.
+define top_test_rule
+.PHONY: top-$(call top_test_name,$(1))
+top-$(call top_test_name,$(1)): TEST_LOG := $(TB_BUILD)/$(call top_test_name,$(1)).log
+top-$(call top_test_name,$(1)):
+	@mkdir -p $(TB_BUILD)
+	@$(SIM) $(SIM_FLAGS) $(TB_SOURCES) --top tb_shr_attn --seed $(call top_test_seed,$(1)) \
+	  $(if $(filter random-start,$(call top_test_name,$(1))),$(call SIM_RANDOM_START,$(call top_test_seed,$(1)),shr_attn)) \
+	  +TEST=$(call top_test_name,$(1)) +SEED=$(call top_test_seed,$(1)) > $$(TEST_LOG) 2>&1; \
+	status=$$$$?; \
+	grep -e "ERROR" -e "target" -e "ulp" $$(TEST_LOG) | head -40; \
+	result=$$$$(grep "^$(call top_test_name,$(1)): [0-9]* passed, [0-9]* failed$$$$" $$(TEST_LOG)); \
+	assertions=$$$$(grep -c -e "^ERROR: dv/checkers" -e "^ERROR: rtl/" $$(TEST_LOG)); \
+	if [ -z "$$$$result" ]; then \
+	  echo "$(call top_test_name,$(1)): 0 passed, 1 failed (no result line in $$(TEST_LOG))"; \
+	  exit 1; \
+	fi; \
+	set -- $$$$result; passed=$$$$2; failed=$$$$(( $$$$4 + assertions )); \
+	if [ $$$$status -ne 0 ] && [ $$$$failed -eq 0 ]; then failed=1; fi; \
+	echo "$(call top_test_name,$(1)): $$$$passed passed, $$$$failed failed"; \
+	[ $$$$failed -eq 0 ]
+endef
+
+$(foreach test,$(TOP_TEST_SEEDS),$(eval $(call top_test_rule,$(test))))
+
+# The reference model writes its cases, and an independent NumPy version
+# recomputes them bit for bit.
+.PHONY: check-model
+check-model:
+	@mkdir -p $(TB_BUILD)
+	@$(SIM) $(SIM_FLAGS) -f dv/model/model.f dv/tb/shr_stim_pkg.sv dv/tb/tb_shr_model_check.sv \
+	  --top tb_shr_model_check --seed 1 +CASES=dv/tests/cases/model_cases.txt \
+	  +DUMP=$(TB_BUILD)/model_cases.txt > $(TB_BUILD)/model_dump.log 2>&1 \
+	  || { tail -20 $(TB_BUILD)/model_dump.log; exit 1; }
+	python3 dv/py/check_model.py $(TB_BUILD)/model_cases.txt
+
+# The same testbench under Verilator, for line and branch coverage.
+TB_VERILATOR_DIR := $(TB_BUILD)/verilator
+
+.PHONY: tb-verilator
+tb-verilator:
+	@mkdir -p $(TB_VERILATOR_DIR)
+	verilator --binary --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_shr_attn -Mdir $(TB_VERILATOR_DIR) -o tb_shr_attn \
+	  $(TB_SOURCES) > $(TB_VERILATOR_DIR)/build.log 2>&1 \
+	  || { grep -e "%Error" $(TB_VERILATOR_DIR)/build.log | head -20; exit 1; }
