@@ -6,8 +6,9 @@ gives every request a reorder-buffer slot, issues the burst with the slot as its
 ID, stores the R beats in two SRAM banks in whatever order they arrive and
 delivers them as one stream in slot order. On the write side it takes whole
 bursts from four clients, sends them with one write ID and routes each B
-response back to its client. It also keeps the error capture registers and the
-busy flag that the front end uses to stop the unit clocks.
+response back to its client. It also reports every failing response to the
+front end as an error event and keeps the busy flag that the front end uses to
+stop the unit clocks.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +26,7 @@ busy flag that the front end uses to stop the unit clocks.
    * - ``shr_axi_queue``
      - Flop queue whose head entry is a register, used for every channel
    * - ``shr_axi``
-     - The three parts above, error capture and the busy flag
+     - The three parts above, the error event and the busy flag
 
 Read requests and slots
 -----------------------
@@ -119,12 +120,16 @@ Errors
   descriptor beats excepted. The job's end marker carries that status, or the
   status of the marker's own request when there was none, and clears the
   entry.
-* The error capture register takes the first failing R or B beat while it is
-  empty. The failure is seen one cycle after its handshake. A clear
-  (``fe_axi_err_clear``) in the same cycle as a new failure leaves that failure
-  captured, and a read failure wins over a write failure in the same cycle.
-  ``addr`` is the burst address, ``source`` the class or the client number, and
-  ``job`` the slot's job for a read and 0 for a write.
+* Every failing R beat and every failing B response gives one error event on
+  ``axi_fe_err``, whose ``valid`` is high for exactly one cycle, two cycles
+  after the handshake. The capture registers are held in the front end, on the
+  free-running clock (Front end, section Error capture), so a clear written
+  while this unit is asleep takes effect. When a read and a write failure are
+  seen in the same cycle, the read gives the event and the write failure is
+  not reported. ``addr`` is the burst address, ``source`` the class or the
+  client number, and ``job`` the slot's job for a read and 0 for a write.
+* Busy covers the cycle before every event (see Busy), so the event never
+  stays high under a stopped clock.
 
 Write path
 ----------
@@ -143,11 +148,16 @@ Busy
 ----
 
 ``axi_fe_busy`` is high while a slot is in use (end markers included) or the
-route queue holds an entry. A burst takes its route entry when it is chosen and
-gives it back on its B, so the route queue covers a burst being taken from its
-client, queued AW and W beats and B responses still due. It is computed from the
-next-cycle state, so it is high in the cycle after a request or a burst is
-accepted.
+route queue holds an entry, and in the cycle after every B handshake. A burst
+takes its route entry when it is chosen and gives it back on its B, so the
+route queue covers a burst being taken from its client, queued AW and W beats
+and B responses still due. It is computed from the next-cycle state, so it is
+high in the cycle after a request or a burst is accepted.
+
+The front end stops the clock one cycle after busy falls. The extra cycle after
+a B keeps the clock running until the error event of a failing B has been
+raised and dropped. A read failure needs no extension because its slot stays in
+use until the beat is delivered.
 
 Rules for the read-stream model
 -------------------------------
@@ -178,11 +188,11 @@ Decisions the specification left open
 -------------------------------------
 
 * ``rready`` is a flop and falls one beat before a skid queue could overflow.
-* A descriptor read error marks its beat and reaches the capture register, but
-  gives no walker notice and does not enter any job's error status.
+* A descriptor read error marks its beat and gives an error event, but gives no
+  walker notice and does not enter any job's error status.
 * Classes outside the table above go to the multiply array.
-* The capture register cannot name the job of a write because ``wr_beat_t``
-  carries none. ``ERR_INFO.JOB`` reads 0 for write errors.
+* An error event cannot name the job of a write because ``wr_beat_t`` carries
+  none. ``ERR_INFO.JOB`` reads 0 for write errors.
 * ``m_axi_bid`` and ``m_axi_rlast`` are not used. Bursts are counted by their
   length.
 
@@ -197,9 +207,13 @@ addresses, and applies random backpressure on AR, AW and W and random gaps on R
 and B. The scoreboard builds the expected stream from the accepted requests in
 the order they were taken and checks every delivered beat (consumer, tag, beat
 index, error, status, data), every AR, every walker error notice, every
-written burst and every B pulse, and models the capture register cycle by
-cycle. The bound checker holds the handshake, ID, order, queue and busy
-assertions.
+written burst and every B pulse, and checks the error event cycle by cycle
+against the failures it saw, fields included. At the end of a run the events
+plus the write failures met by a read failure must equal the failures. The
+bound checker holds the handshake, ID, order, queue and busy assertions, and
+asserts that each event follows a failure two cycles back, that ``valid`` is a
+one-cycle pulse unless a new failure follows, and that busy was high in the
+cycle before every event.
 
 .. list-table::
    :header-rows: 1
@@ -210,14 +224,14 @@ assertions.
      - Result
    * - random
      - Latency 1 to 300, interleaved beats, random backpressure everywhere,
-       errors and end markers, error clears
+       errors and end markers
      - 0 failures
    * - stress
      - Heavy backpressure on every channel and consumer, 5% read errors
      - 0 failures
    * - errors
-     - 15% read and 60% write failures, clears in half the cycles, so that
-       clears, read failures and write failures meet in one cycle
+     - 15% read and 60% write failures. Fails unless a read and a write
+       failure meet in one cycle at least once
      - 0 failures
    * - fast
      - Latency up to 20 with no backpressure

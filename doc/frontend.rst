@@ -17,7 +17,8 @@ where the specification leaves room.
      - Contents
    * - ``shr_frontend``
      - Register state, descriptor fetch, descriptor buffer, job table,
-       dispatch, completion records, halt, counters, clock enables
+       dispatch, completion records, halt, counters, error capture, clock
+       enables
    * - ``shr_frontend_apb``
      - APB phases, register decode, read data and ``pslverr``
    * - ``shr_frontend_check``
@@ -110,6 +111,31 @@ cycle as ``IRQ_STATUS``.
 pulses and ``PERF_JOBS`` counts completion records answered OKAY.
 ``CTRL.CLEAR_COUNTERS`` wins over a count in the same cycle.
 
+Error capture
+-------------
+
+``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` read one capture register
+held in the front end. The AXI engine reports every failing R beat and B
+response as an error event (``axi_fe_err`` with ``valid`` high for one cycle),
+and the register is updated from these events as follows.
+
+* An event is taken when no capture is held. Later events are dropped until
+  software clears the capture.
+* Any accepted write to ``ERR_INFO`` clears the capture at the end of its
+  access phase. A write with a partial ``pstrb`` answers ``pslverr`` and
+  clears nothing.
+* An event in the same cycle as a clear is taken, so the new failure stays
+  captured.
+* A clear drops only ``VALID``. The address and the other fields keep their
+  old values until the next event.
+
+The capture is held here rather than in the AXI engine because the engine's
+clock is stopped whenever the block is idle, for example after a fatal halt,
+and a clear sent to it then would be lost. On the free-running clock the
+capture holds and clears whether or not the other units are clocked. The AXI
+engine keeps its busy flag high in the cycle before every event, so an event is
+never left standing under a stopped clock.
+
 Fatal halt
 ----------
 
@@ -191,7 +217,14 @@ unmapped offsets, an access held over reset and accesses in the first cycle
 after reset), every validation rule and their order, ring wrap, empty and full
 rings, four jobs in flight, out-of-order done reports, both fatal halts
 (with a second failure during the drain) and resume, ``ENABLE`` cleared with jobs in flight, a reset in mid-traffic, the
-clock enables against the doorbell and a random mix. The bound checker
-``shr_frontend_checker`` asserts the APB rules, handshake stability, take,
-dispatch and record order, the descriptor credit, and that no read is issued
-within two cycles of the enables rising.
+clock enables against the doorbell and a random mix. The error capture is
+checked against a model of the rules above: the first of two failures is kept,
+a partial write clears nothing, and a clear meets an event from two cycles
+before to two cycles after its transfer. The capture is read and cleared while
+the other units are asleep, a new failure is taken when they next run, and a
+failure that meets a clear is still held once they are asleep again. The random
+mix adds events in 3% of the busy cycles and clears at random. The bound
+checker ``shr_frontend_checker`` asserts the APB rules, handshake stability,
+take, dispatch and record order, the descriptor credit, the capture rules, that
+no error event arrives while the AXI engine is gated, and that no read is
+issued within two cycles of the enables rising.

@@ -79,7 +79,6 @@ module shr_axi_checker
     input logic axi_fe_b_valid,
     input resp_t axi_fe_b_resp,
     input err_capture_t axi_fe_err,
-    input logic fe_axi_err_clear,
     input logic axi_fe_busy,
     input logic axi_fe_read_beat,
     input logic [1:0][SKID_COUNT_W-1:0] skid_count,
@@ -113,7 +112,7 @@ module shr_axi_checker
         axi_walker_beat_valid || axi_mul_beat_valid || axi_output_wr_ready ||
         axi_walker_summary_wr_ready || axi_walker_list_wr_ready || axi_fe_wr_ready ||
         axi_output_b_valid || axi_walker_summary_b_valid || axi_walker_list_b_valid ||
-        axi_fe_b_valid || axi_walker_rd_error_valid);
+        axi_fe_b_valid || axi_walker_rd_error_valid || axi_fe_err.valid);
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
@@ -218,7 +217,9 @@ module shr_axi_checker
       axi_fe_b_valid;
 
   a_read_beat_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_read_beat == $past(r_accept))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_read_beat == $past(
+      r_accept
+  ))
   else $error("read-beat pulse does not follow the R handshake");
 
   // The notice leaves two flops after the beat: the R input stage and its own.
@@ -237,6 +238,50 @@ module shr_axi_checker
       {axi_output_b_valid, axi_walker_summary_b_valid, axi_walker_list_b_valid, axi_fe_b_valid}
   ))
   else $error("B pulse to more than one client");
+
+  // ERROR EVENTS
+  // Both failure paths leave two flops after the handshake, and a read failure
+  // takes the event when both meet.
+  logic b_error;
+  logic failure;
+
+  assign b_error = b_accept && m_axi_bresp[1];
+  assign failure = r_error || b_error;
+
+  // Written as two implications because $past(failure, 2) has no history
+  // for the first edges of the gated clock after reset.
+  a_error_event_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_err.valid |-> $past(
+      failure, 2
+  ))
+  else $error("error event with no failing R beat or B two cycles back");
+
+  a_error_event_each :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) failure |-> ##2 axi_fe_err.valid)
+  else $error("failing R beat or B gave no error event two cycles later");
+
+  a_error_event_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      axi_fe_err.valid |=> !axi_fe_err.valid || $past(
+      failure, 2
+  ))
+  else $error("error event held high with no new failure");
+
+  a_error_event_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_err.valid && $past(
+      r_error, 2
+  ) |-> !axi_fe_err.write && axi_fe_err.resp == $past(
+      m_axi_rresp, 2
+  ))
+  else $error("read failure reported with the wrong kind or response");
+
+  a_error_event_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_err.valid && !$past(
+      r_error, 2
+  ) |-> axi_fe_err.write && axi_fe_err.resp == $past(
+      m_axi_bresp, 2
+  ) && axi_fe_err.job == '0)
+  else $error("write failure reported with the wrong kind, response or job");
 
   // OUTSTANDING IDS
   logic [ROB_SLOTS-1:0] id_outstanding;
@@ -378,6 +423,14 @@ module shr_axi_checker
       writes_outstanding == '0 && !write_in_burst)
   else $error("busy low with traffic outstanding");
 
+  // The front end stops the clock one cycle after busy falls, so busy must
+  // cover the cycle before every event or the event would stay high.
+  a_event_under_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) axi_fe_err.valid |-> $past(
+      axi_fe_busy
+  ))
+  else $error("error event in a cycle after busy was low");
+
   a_slots_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) slots_in_use <= USED_W'(ROB_SLOTS))
   else $error("more than %0d slots in use", ROB_SLOTS);
@@ -462,7 +515,6 @@ bind shr_axi shr_axi_checker u_axi_checker (
     .axi_fe_b_valid(axi_fe_b_valid),
     .axi_fe_b_resp(axi_fe_b_resp),
     .axi_fe_err(axi_fe_err),
-    .fe_axi_err_clear(fe_axi_err_clear),
     .axi_fe_busy(axi_fe_busy),
     .axi_fe_read_beat(axi_fe_read_beat),
     .skid_count(u_rob.skid_count),

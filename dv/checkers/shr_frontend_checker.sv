@@ -2,47 +2,50 @@
 module shr_frontend_checker
   import shr_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       apb_psel,
-    input logic                       apb_penable,
-    input logic                       apb_pwrite,
-    input logic     [ APB_ADDR_W-1:0] apb_paddr,
-    input logic     [ APB_DATA_W-1:0] apb_pwdata,
-    input logic                       apb_pready,
-    input logic                       apb_pslverr,
-    input logic                       irq,
-    input logic                       fe_axi_rd_valid,
-    input logic                       axi_fe_rd_ready,
-    input rd_req_t                    fe_axi_rd_req,
-    input logic                       axi_fe_beat_valid,
-    input logic                       fe_axi_beat_ready,
-    input logic                       fe_axi_wr_valid,
-    input logic                       axi_fe_wr_ready,
-    input wr_beat_t                   fe_axi_wr,
-    input logic                       axi_fe_b_valid,
-    input logic                       axi_fe_busy,
-    input logic                       fe_walker_dispatch_valid,
-    input logic                       walker_fe_dispatch_ready,
-    input job_t                       fe_walker_dispatch_job,
-    input logic                       walker_fe_done_valid,
-    input done_t                      walker_fe_done,
-    input logic                       output_fe_done_valid,
-    input done_t                      output_fe_done,
-    input logic     [GATED_UNITS-1:0] fe_top_clock_enable,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           apb_psel,
+    input logic                           apb_penable,
+    input logic                           apb_pwrite,
+    input logic         [ APB_ADDR_W-1:0] apb_paddr,
+    input logic         [ APB_DATA_W-1:0] apb_pwdata,
+    input logic                           apb_pready,
+    input logic                           apb_pslverr,
+    input logic                           irq,
+    input logic                           fe_axi_rd_valid,
+    input logic                           axi_fe_rd_ready,
+    input rd_req_t                        fe_axi_rd_req,
+    input logic                           axi_fe_beat_valid,
+    input logic                           fe_axi_beat_ready,
+    input logic                           fe_axi_wr_valid,
+    input logic                           axi_fe_wr_ready,
+    input wr_beat_t                       fe_axi_wr,
+    input logic                           axi_fe_b_valid,
+    input logic                           axi_fe_busy,
+    input err_capture_t                   axi_fe_err,
+    input logic                           fe_walker_dispatch_valid,
+    input logic                           walker_fe_dispatch_ready,
+    input job_t                           fe_walker_dispatch_job,
+    input logic                           walker_fe_done_valid,
+    input done_t                          walker_fe_done,
+    input logic                           output_fe_done_valid,
+    input done_t                          output_fe_done,
+    input logic         [GATED_UNITS-1:0] fe_top_clock_enable,
     // internal state
-    input logic                       take,
-    input logic                       take_runs,
-    input logic     [           15:0] take_index,
-    input logic                       record_issue,
-    input job_t                       job_alloc,
-    input job_t                       job_write,
-    input logic     [            2:0] jobs_count,
-    input logic     [            1:0] held_count,
-    input logic     [            1:0] desc_inflight,
-    input logic     [            1:0] check_count,
-    input logic     [            1:0] desc_used,
-    input logic     [       JOBS-1:0] job_runs
+    input logic                           take,
+    input logic                           take_runs,
+    input logic         [           15:0] take_index,
+    input logic                           record_issue,
+    input job_t                           job_alloc,
+    input job_t                           job_write,
+    input logic         [            2:0] jobs_count,
+    input logic         [            1:0] held_count,
+    input logic         [            1:0] desc_inflight,
+    input logic         [            1:0] check_count,
+    input logic         [            1:0] desc_used,
+    input logic         [       JOBS-1:0] job_runs,
+    input logic                           write_err_info,
+    input err_capture_t                   err_capture
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -182,15 +185,29 @@ module shr_frontend_checker
   ) && $past(
       fe_top_clock_enable[UNIT_AXI], 2
   ));
+  // An error event held under a stopped engine clock would refill the capture
+  // after every clear, so events come only while the engine is clocked.
   gated_quiet :
   assert property (!fe_top_clock_enable[UNIT_AXI] |-> !axi_fe_busy && !fe_axi_rd_valid &&
-      !fe_axi_wr_valid && !axi_fe_beat_valid && !axi_fe_b_valid);
+      !fe_axi_wr_valid && !axi_fe_beat_valid && !axi_fe_b_valid && !axi_fe_err.valid);
   walker_gated_quiet :
   assert property (!fe_top_clock_enable[UNIT_WALKER] |-> !fe_walker_dispatch_valid &&
       jobs_count == '0);
   awake_with_jobs :
   assert property (jobs_count != '0 || held_count != '0 || desc_inflight != '0 |=>
       fe_top_clock_enable == '1);
+
+
+  // ERROR CAPTURE
+  err_first_kept :
+  assert property (err_capture.valid && !write_err_info |=> $stable(err_capture));
+  err_event_taken :
+  assert property (axi_fe_err.valid && (!err_capture.valid || write_err_info) |=>
+      err_capture == $past(
+      axi_fe_err
+  ));
+  err_cleared :
+  assert property (write_err_info && !axi_fe_err.valid |=> !err_capture.valid);
 
 endmodule
 
@@ -215,6 +232,7 @@ bind shr_frontend shr_frontend_checker u_frontend_checker (
     .fe_axi_wr               (fe_axi_wr),
     .axi_fe_b_valid          (axi_fe_b_valid),
     .axi_fe_busy             (axi_fe_busy),
+    .axi_fe_err              (axi_fe_err),
     .fe_walker_dispatch_valid(fe_walker_dispatch_valid),
     .walker_fe_dispatch_ready(walker_fe_dispatch_ready),
     .fe_walker_dispatch_job  (fe_walker_dispatch_job),
@@ -234,5 +252,7 @@ bind shr_frontend shr_frontend_checker u_frontend_checker (
     .desc_inflight           (desc_inflight),
     .check_count             (check_count),
     .desc_used               (desc_used),
-    .job_runs                (job_runs)
+    .job_runs                (job_runs),
+    .write_err_info          (write_err_info),
+    .err_capture             (err_capture)
 );

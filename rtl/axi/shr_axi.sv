@@ -85,7 +85,6 @@ module shr_axi
 
     // STATE FOR THE FRONT END
     output err_capture_t axi_fe_err,
-    input  logic         fe_axi_err_clear,
     output logic         axi_fe_busy,
     output logic         axi_fe_read_beat
 );
@@ -248,43 +247,41 @@ module shr_axi
       .write_busy_next     (write_busy_next)
   );
 
-  // ERROR CAPTURE
-  // A clear and a new failure in the same cycle leave the new failure captured.
-  // A read failure wins over a write failure seen in the same cycle.
-  logic capture_open;
-
-  assign capture_open = !axi_fe_err.valid || fe_axi_err_clear;
-
+  // ERROR EVENTS
+  // A read failure wins over a write failure seen in the same cycle, and the
+  // write failure is not reported.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_fe_err <= '0;
-    end else if (capture_open && rob_error_valid) begin
-      axi_fe_err <= '{
-          valid: 1'b1,
-          write: 1'b0,
-          resp: rob_error_resp,
-          job: rob_error_job,
-          source: 4'(rob_error_class),
-          addr: rob_error_addr
-      };
-    end else if (capture_open && write_error_valid) begin
-      axi_fe_err <= '{
-          valid: 1'b1,
-          write: 1'b1,
-          resp: write_error_resp,
-          job: '0,
-          source: 4'(write_error_client),
-          addr: write_error_addr
-      };
-    end else if (fe_axi_err_clear) begin
-      axi_fe_err.valid <= 1'b0;
+    end else begin
+      axi_fe_err.valid <= rob_error_valid || write_error_valid;
+      if (rob_error_valid) begin
+        axi_fe_err.write <= 1'b0;
+        axi_fe_err.resp <= rob_error_resp;
+        axi_fe_err.job <= rob_error_job;
+        axi_fe_err.source <= 4'(rob_error_class);
+        axi_fe_err.addr <= rob_error_addr;
+      end else if (write_error_valid) begin
+        axi_fe_err.write <= 1'b1;
+        axi_fe_err.resp <= write_error_resp;
+        axi_fe_err.job <= '0;
+        axi_fe_err.source <= 4'(write_error_client);
+        axi_fe_err.addr <= write_error_addr;
+      end
     end
   end
 
   // BUSY
+  // Busy stays up for the cycle after each B, which keeps the clock running
+  // until a write failure has left the event flop. Otherwise the event could
+  // stay asserted under a stopped clock.
+  logic b_accept;
+
+  assign b_accept = m_axi_bvalid && m_axi_bready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) axi_fe_busy <= 1'b0;
-    else axi_fe_busy <= issue_busy_next || write_busy_next;
+    else axi_fe_busy <= issue_busy_next || write_busy_next || b_accept;
   end
 
   // Writes use one ID and bursts are counted by length, so bid and rlast are not needed.

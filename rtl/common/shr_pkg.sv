@@ -181,7 +181,7 @@ package shr_pkg;
 
   // ERROR CAPTURE
   typedef struct packed {
-    logic valid;
+    logic valid;  // one-cycle event from the AXI engine
     logic write;  // 1: write response, 0: read response
     resp_t resp;
     job_t job;

@@ -34,10 +34,9 @@ module shr_frontend
     input  resp_t    axi_fe_b_resp,
 
     // AXI ENGINE STATE
-    input  err_capture_t axi_fe_err,
-    output logic         fe_axi_err_clear,
-    input  logic         axi_fe_busy,
-    input  logic         axi_fe_read_beat,
+    input err_capture_t axi_fe_err,
+    input logic         axi_fe_busy,
+    input logic         axi_fe_read_beat,
 
     // JOBS
     output logic                   fe_walker_dispatch_valid,
@@ -93,6 +92,7 @@ module shr_frontend
   logic [PERF_W-1:0] perf_pass2;
   logic [PERF_W-1:0] perf_read_beats;
   logic [PERF_W-1:0] perf_jobs;
+  err_capture_t err_capture;
 
   // FETCH STATE
   ring_index_t desc_fetch;  // next descriptor to read
@@ -163,7 +163,7 @@ module shr_frontend
     register_view.comp_tail = comp_tail;
     register_view.irq_status = irq_status;
     register_view.irq_enable = irq_enable;
-    register_view.err = axi_fe_err;
+    register_view.err = err_capture;
     register_view.fatal_completion = fatal_completion;
     register_view.fatal_index = fatal_index;
     register_view.perf_pass1 = perf_pass1;
@@ -318,10 +318,17 @@ module shr_frontend
     end
   end
 
-  // ERROR CAPTURE CLEAR
+  // ERROR CAPTURE
+  // A failure that arrives with an ERR_INFO write is kept, so the write clears
+  // only the failures before it.
+  logic err_take;
+
+  assign err_take = axi_fe_err.valid && (!err_capture.valid || write_err_info);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fe_axi_err_clear <= 1'b0;
-    else fe_axi_err_clear <= write_err_info;
+    if (!rst_n) err_capture <= '0;
+    else if (err_take) err_capture <= axi_fe_err;
+    else if (write_err_info) err_capture.valid <= 1'b0;
   end
 
   // PERFORMANCE COUNTERS

@@ -88,7 +88,6 @@ module shr_attn
   logic axi_fe_b_valid;
   resp_t axi_fe_b_resp;
   err_capture_t axi_fe_err;
-  logic fe_axi_err_clear;
   logic axi_fe_busy;
   logic axi_fe_read_beat;
   logic fe_walker_dispatch_valid;
@@ -177,7 +176,6 @@ module shr_attn
       .axi_fe_b_valid          (axi_fe_b_valid),
       .axi_fe_b_resp           (axi_fe_b_resp),
       .axi_fe_err              (axi_fe_err),
-      .fe_axi_err_clear        (fe_axi_err_clear),
       .axi_fe_busy             (axi_fe_busy),
       .axi_fe_read_beat        (axi_fe_read_beat),
       .fe_walker_dispatch_valid(fe_walker_dispatch_valid),
@@ -301,7 +299,6 @@ module shr_attn
       .axi_fe_b_valid             (axi_fe_b_valid),
       .axi_fe_b_resp              (axi_fe_b_resp),
       .axi_fe_err                 (axi_fe_err),
-      .fe_axi_err_clear           (fe_axi_err_clear),
       .axi_fe_busy                (axi_fe_busy),
       .axi_fe_read_beat           (axi_fe_read_beat)
   );

@@ -88,7 +88,6 @@ module shr_axi_tb;
       .axi_fe_b_valid(bus.axi_fe_b_valid),
       .axi_fe_b_resp(bus.axi_fe_b_resp),
       .axi_fe_err(bus.axi_fe_err),
-      .fe_axi_err_clear(bus.fe_axi_err_clear),
       .axi_fe_busy(bus.axi_fe_busy),
       .axi_fe_read_beat(bus.axi_fe_read_beat)
   );
@@ -112,7 +111,6 @@ module shr_axi_tb;
         options.interleave_percent = 80;
         options.request_gap_percent = 0;
         options.read_error_percent = 5;
-        options.clear_percent = 10;
         options.client_gap_percent = 5;
       end
       "fast": begin
@@ -130,10 +128,10 @@ module shr_axi_tb;
         options.writes_per_client = 200;
       end
       "errors": begin
-        // Frequent failures and clears meet in the same cycle.
+        // Frequent failures, so that read and write failures meet in one cycle.
         options.read_error_percent = 15;
         options.write_error_percent = 60;
-        options.clear_percent = 50;
+        options.expect_collisions = 1;
         options.aw_ready_percent = 100;
         options.w_ready_percent = 100;
         options.b_latency_max = 4;
@@ -167,7 +165,6 @@ module shr_axi_tb;
         options.marker_percent = 0;
         options.read_error_percent = 0;
         options.writes_per_client = 0;
-        options.clear_percent = 0;
         options.measure_rate = 1;
         options.fixed_len = name == "rate8" ? 7 : name == "rate7" ? 6 : 0;
         if (name == "rate1") begin

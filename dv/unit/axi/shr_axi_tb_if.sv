@@ -77,7 +77,6 @@ interface shr_axi_tb_if
   logic axi_fe_b_valid;
   resp_t axi_fe_b_resp;
   err_capture_t axi_fe_err;
-  logic fe_axi_err_clear;
   logic axi_fe_busy;
   logic axi_fe_read_beat;
 endinterface

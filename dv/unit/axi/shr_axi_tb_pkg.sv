@@ -75,7 +75,7 @@ package shr_axi_tb_pkg;
     int unsigned write_error_percent = 10;
     int unsigned writes_per_client = 40;
     int unsigned client_gap_percent = 50;
-    int unsigned clear_percent = 2;
+    bit expect_collisions = 0;  // read and write failures must meet in one cycle
     longint unsigned reset_at = 0;  // 0: no reset in mid-traffic
     bit measure_rate = 0;
     int unsigned rate_floor_percent = 98;
@@ -182,8 +182,8 @@ package shr_axi_tb_pkg;
     int unsigned writes_sent;
     int unsigned b_pulses;
 
-    bit capture_valid;
-    error_event_t capture;
+    bit event_expected;
+    error_event_t expected_event;
     error_event_t pending_events[$];
     error_event_t previous_events[$];
 
@@ -194,7 +194,9 @@ package shr_axi_tb_pkg;
     int unsigned error_markers;
     int unsigned markers;
     int unsigned write_errors;
-    int unsigned captures;
+    int unsigned failures_seen;
+    int unsigned events_seen;
+    int unsigned writes_unreported;
 
     function new(input virtual shr_axi_tb_if vif, input axi_tb_options options,
                  input address_pool pool);
@@ -217,8 +219,11 @@ package shr_axi_tb_pkg;
       expected_b_client.delete();
       expected_b_resp.delete();
       foreach (client_in_burst[client]) client_in_burst[client] = 0;
-      client_busy   = -1;
-      capture_valid = 0;
+      client_busy = -1;
+      event_expected = 0;
+      failures_seen = 0;
+      events_seen = 0;
+      writes_unreported = 0;
       pending_events.delete();
       previous_events.delete();
     endfunction
@@ -322,37 +327,33 @@ package shr_axi_tb_pkg;
     endfunction
 
     function automatic void error_event(input error_event_t event_);
+      failures_seen++;
       pending_events.push_back(event_);
     endfunction
 
-    // Capture model: the register seen after cycle k holds the clear of cycle k and then the
-    // failures handshaken in cycle k - 1.
-    function automatic void step_capture(input bit clear);
-      error_event_t held;
-      held = vif.axi_fe_err.valid ?
-      '{
+    // Event model: a failure handshaken in cycle k is seen on axi_fe_err in cycle k + 2. Of a
+    // read and a write failure in one cycle only the read is reported.
+    function automatic void step_events();
+      error_event_t seen;
+      seen = '{
           write: vif.axi_fe_err.write,
           resp: vif.axi_fe_err.resp,
           job: vif.axi_fe_err.job,
           source: vif.axi_fe_err.source,
           addr: vif.axi_fe_err.addr
-      }
-      :
-      '{default: '0};
-      check(vif.axi_fe_err.valid == capture_valid && (!capture_valid || held == capture), $sformatf(
-            "error capture %0d %p, expected %0d %p",
+      };
+      if (vif.axi_fe_err.valid) events_seen++;
+      check(vif.axi_fe_err.valid == event_expected && (!event_expected || seen == expected_event),
+            $sformatf(
+            "error event %0d %p, expected %0d %p",
             vif.axi_fe_err.valid,
-            held,
-            capture_valid,
-            capture
+            seen,
+            event_expected,
+            expected_event
             ));
-      if (clear) capture_valid = 0;
-      foreach (previous_events[index]) begin
-        if (!capture_valid) begin
-          capture_valid = 1;
-          capture = previous_events[index];
-        end
-      end
+      event_expected = previous_events.size() != 0;
+      if (event_expected) expected_event = previous_events[0];
+      if (previous_events.size() > 1) writes_unreported++;
       previous_events = pending_events;
       pending_events.delete();
     endfunction
@@ -411,7 +412,6 @@ package shr_axi_tb_pkg;
 
       // R
       if (vif.m_axi_rvalid && !vif.m_axi_rready) rready_stalls++;
-      if (vif.axi_fe_err.valid && vif.fe_axi_err_clear) captures++;
       if (vif.m_axi_rvalid && vif.m_axi_rready) begin
         rd_req_t request;
         read_beats_seen++;
@@ -488,7 +488,7 @@ package shr_axi_tb_pkg;
       check_b_pulse(WCLIENT_PAGE_LIST, vif.axi_walker_list_b_valid, vif.axi_walker_list_b_resp);
       check_b_pulse(WCLIENT_COMPLETION, vif.axi_fe_b_valid, vif.axi_fe_b_resp);
 
-      step_capture(vif.fe_axi_err_clear);
+      step_events();
     endfunction
 
     function automatic void monitor_client(input wclient_e client, input bit take,
@@ -859,7 +859,7 @@ package shr_axi_tb_pkg;
     endtask
   endclass
 
-  // CONSUMERS AND ERROR CLEARS
+  // CONSUMERS
   class consumers;
     virtual shr_axi_tb_if vif;
     axi_tb_options options;
@@ -875,7 +875,6 @@ package shr_axi_tb_pkg;
         vif.fe_axi_beat_ready <= chance(options.consumer_ready_percent);
         vif.walker_axi_beat_ready <= chance(options.consumer_ready_percent);
         vif.mul_axi_beat_ready <= chance(options.consumer_ready_percent);
-        vif.fe_axi_err_clear <= vif.rst_n && chance(options.clear_percent);
       end
     endtask
   endclass
@@ -948,12 +947,24 @@ package shr_axi_tb_pkg;
             ));
       check(scoreboard.b_pulses == scoreboard.writes_sent || options.reset_at != 0, $sformatf(
             "%0d B pulses for %0d bursts", scoreboard.b_pulses, scoreboard.writes_sent));
+      check(scoreboard.events_seen + scoreboard.writes_unreported == scoreboard.failures_seen,
+            $sformatf(
+            "%0d error events and %0d unreported write failures for %0d failures",
+            scoreboard.events_seen,
+            scoreboard.writes_unreported,
+            scoreboard.failures_seen
+            ));
+      if (options.expect_collisions) begin
+        check(scoreboard.writes_unreported != 0, "no read and write failures met in one cycle");
+      end
       $display("%s: %0d beats delivered, %0d error beats, %0d end markers (%0d with a read error)",
                options.name, scoreboard.delivered, scoreboard.error_beats, scoreboard.markers,
                scoreboard.error_markers);
-      $display("%s: %0d write bursts, %0d write errors, %0d captures cleared, %0d R stall cycles",
-               options.name, scoreboard.writes_sent, scoreboard.write_errors, scoreboard.captures,
-               scoreboard.rready_stalls);
+      $display("%s: %0d write bursts, %0d write errors, %0d R stall cycles", options.name,
+               scoreboard.writes_sent, scoreboard.write_errors, scoreboard.rready_stalls);
+      $display("%s: %0d failures, %0d error events, %0d write failures met by a read failure",
+               options.name, scoreboard.failures_seen, scoreboard.events_seen,
+               scoreboard.writes_unreported);
       if (options.measure_rate) report_rate();
     endtask
 

@@ -58,7 +58,6 @@ module tb_frontend;
   logic axi_fe_b_valid = 1'b0;
   resp_t axi_fe_b_resp = RESP_OKAY;
   err_capture_t axi_fe_err = '0;
-  logic fe_axi_err_clear;
   logic axi_fe_busy = 1'b0;
   logic axi_fe_read_beat = 1'b0;
   logic fe_walker_dispatch_valid;
@@ -99,7 +98,6 @@ module tb_frontend;
       .axi_fe_b_valid          (axi_fe_b_valid),
       .axi_fe_b_resp           (axi_fe_b_resp),
       .axi_fe_err              (axi_fe_err),
-      .fe_axi_err_clear        (fe_axi_err_clear),
       .axi_fe_busy             (axi_fe_busy),
       .axi_fe_read_beat        (axi_fe_read_beat),
       .fe_walker_dispatch_valid(fe_walker_dispatch_valid),
@@ -572,6 +570,65 @@ module tb_frontend;
       axi_fe_busy <= 1'b0;
     end
   end
+
+  // ERROR EVENTS AND CAPTURE MODEL
+  // The engine raises an event only in a cycle after its busy was high, which
+  // is when its clock runs. The model keeps an event when nothing is held, and
+  // an accepted ERR_INFO write clears it unless an event arrives in the same
+  // cycle.
+  err_capture_t err_model = '0;
+  int err_events = 0;
+  int err_clears_met = 0;  // ERR_INFO writes that met an event in their cycle
+  int err_event_pct = 0;  // random events while busy, 0 for directed tests
+
+  function automatic err_capture_t random_err_event();
+    err_capture_t event_;
+    event_.valid = 1'b1;
+    event_.write = 1'($urandom());
+    event_.resp = $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
+    event_.job = event_.write ? '0 : job_t'($urandom());
+    event_.source = 4'($urandom_range(event_.write ? 3 : 9));
+    event_.addr = {8'($urandom()), 32'($urandom())};
+    return event_;
+  endfunction
+
+  // Fields without valid are driven with noise, which the front end must ignore.
+  function automatic err_capture_t idle_err_event();
+    err_capture_t event_;
+    event_ = random_err_event();
+    event_.valid = 1'b0;
+    return event_;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_model <= '0;
+    end else begin
+      bit clear;
+      clear = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
+          apb_paddr == APB_ADDR_W'(HDR_ERR_INFO);
+      if (axi_fe_err.valid) begin
+        err_events++;
+        if (clear) err_clears_met++;
+      end
+      if (axi_fe_err.valid && (!err_model.valid || clear)) err_model <= axi_fe_err;
+      else if (clear) err_model.valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (err_event_pct != 0) begin
+      if (rst_n && axi_fe_busy && $urandom_range(99) < err_event_pct)
+        axi_fe_err <= random_err_event();
+      else axi_fe_err <= idle_err_event();
+    end
+  end
+
+  task automatic stop_random_errors();
+    err_event_pct = 0;
+    @(posedge clk);
+    axi_fe_err <= idle_err_event();
+  endtask
 
   // WALKER AND OUTPUT UNIT
   typedef struct {

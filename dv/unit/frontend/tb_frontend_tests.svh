@@ -310,49 +310,177 @@ task automatic test_registers();
   reg_write(HDR_IRQ_ENABLE, 0);
 endtask
 
-// ERROR CAPTURE AND COUNTERS
-int clear_pulses = 0;
+// ERROR CAPTURE
+// Register fields against the model, which the caller keeps free of events.
+task automatic expect_err_regs(input string what);
+  bit [31:0] low;
+  bit [31:0] high;
+  bit [31:0] info;
+  reg_read(HDR_ERR_ADDR_LO, low);
+  reg_read(HDR_ERR_ADDR_HI, high);
+  reg_read(HDR_ERR_INFO, info);
+  check_eq(field(info, HDR_ERR_INFO_VALID_MASK, HDR_ERR_INFO_VALID_SHIFT), err_model.valid, {
+           what, ": ERR_INFO.VALID"});
+  if (err_model.valid) begin
+    check_eq(low, err_model.addr[31:0], {what, ": ERR_ADDR_LO"});
+    check_eq(high, 32'(err_model.addr[39:32]), {what, ": ERR_ADDR_HI"});
+    check_eq(field(info, HDR_ERR_INFO_WRITE_MASK, HDR_ERR_INFO_WRITE_SHIFT), err_model.write, {
+             what, ": ERR_INFO.WRITE"});
+    check_eq(field(info, HDR_ERR_INFO_RESP_MASK, HDR_ERR_INFO_RESP_SHIFT), err_model.resp, {
+             what, ": ERR_INFO.RESP"});
+    check_eq(field(info, HDR_ERR_INFO_JOB_MASK, HDR_ERR_INFO_JOB_SHIFT), err_model.job, {
+             what, ": ERR_INFO.JOB"});
+    check_eq(field(info, HDR_ERR_INFO_SOURCE_MASK, HDR_ERR_INFO_SOURCE_SHIFT), err_model.source, {
+             what, ": ERR_INFO.SOURCE"});
+  end
+  check_eq(
+      info & ~(HDR_ERR_INFO_VALID_MASK | HDR_ERR_INFO_WRITE_MASK | HDR_ERR_INFO_RESP_MASK |
+                      HDR_ERR_INFO_JOB_MASK | HDR_ERR_INFO_SOURCE_MASK),
+      0, {what, ": ERR_INFO reserved bits"});
+endtask
 
-always @(posedge clk) if (rst_n && fe_axi_err_clear) clear_pulses++;
+// One event, driven in the cycle after the edge this task waits for.
+task automatic err_pulse(input err_capture_t event_);
+  @(posedge clk);
+  check(axi_fe_busy, "error event driven without engine busy");
+  axi_fe_err <= event_;
+  @(posedge clk);
+  axi_fe_err <= idle_err_event();
+endtask
 
-task automatic test_capture_and_counters();
-  err_capture_t capture;
+// An ERR_INFO write with an event offset cycles from its transfer cycle.
+task automatic err_write_with_event(input err_capture_t event_, input int offset);
+  apb_lock.get();
+  fork
+    begin
+      repeat (4) @(posedge clk);
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= 1'b1;
+      apb_paddr <= APB_ADDR_W'(HDR_ERR_INFO);
+      apb_pwdata <= 32'($urandom());
+      apb_pstrb <= 4'hF;
+      @(posedge clk);
+      apb_penable <= 1'b1;
+      @(posedge clk);
+      check(apb_pready && !apb_pslverr, "ERR_INFO write completes at once");
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+    end
+    begin
+      repeat (5 + offset) @(posedge clk);
+      axi_fe_err <= event_;
+      @(posedge clk);
+      axi_fe_err <= idle_err_event();
+    end
+  join
+  apb_lock.put();
+endtask
+
+// The engine wakes for a job, and its busy then holds the enables until sleep_engine.
+task automatic wake_engine();
+  post(rand_valid_desc(), 0);
+  doorbell();
+  while (fe_top_clock_enable != '1) @(posedge clk);
+  busy_extra = 1'b1;
+endtask
+
+task automatic sleep_engine(input string what);
+  busy_extra = 1'b0;
+  wait_jobs_done(what);
+  expect_asleep(what);
+endtask
+
+task automatic test_error_capture();
+  err_capture_t first;
+  err_capture_t second;
+  err_capture_t late;
   bit [31:0] data;
   bit error;
-  int pulses;
+  int met;
 
-  capture = '{
+  configure(40'h00_0003_0000, 8, 40'h00_0004_0000, 8);
+  expect_err_regs("empty after reset");
+  wake_engine();
+
+  // the first failure is kept and a later one is dropped
+  first = '{
       valid: 1'b1,
-      write: 1'b1,
+      write: 1'b0,
       resp: RESP_DECERR,
       job: 2'd2,
-      source: 4'd3,
+      source: 4'd7,
       addr: 40'hA5_1234_5678
   };
-  axi_fe_err <= capture;
+  second = '{
+      valid: 1'b1,
+      write: 1'b1,
+      resp: RESP_SLVERR,
+      job: 2'd0,
+      source: 4'd3,
+      addr: 40'h3C_8765_4300
+  };
+  err_pulse(first);
   reg_expect(HDR_ERR_ADDR_LO, 32'h1234_5678, "ERR_ADDR_LO");
   reg_expect(HDR_ERR_ADDR_HI, 32'hA5, "ERR_ADDR_HI");
   reg_read(HDR_ERR_INFO, data);
   check_eq(field(data, HDR_ERR_INFO_VALID_MASK, HDR_ERR_INFO_VALID_SHIFT), 1, "ERR_INFO.VALID");
-  check_eq(field(data, HDR_ERR_INFO_WRITE_MASK, HDR_ERR_INFO_WRITE_SHIFT), 1, "ERR_INFO.WRITE");
+  check_eq(field(data, HDR_ERR_INFO_WRITE_MASK, HDR_ERR_INFO_WRITE_SHIFT), 0, "ERR_INFO.WRITE");
   check_eq(field(data, HDR_ERR_INFO_RESP_MASK, HDR_ERR_INFO_RESP_SHIFT), 3, "ERR_INFO.RESP");
   check_eq(field(data, HDR_ERR_INFO_JOB_MASK, HDR_ERR_INFO_JOB_SHIFT), 2, "ERR_INFO.JOB");
-  check_eq(field(data, HDR_ERR_INFO_SOURCE_MASK, HDR_ERR_INFO_SOURCE_SHIFT), 3, "ERR_INFO.SOURCE");
-  check_eq(
-      data & ~(HDR_ERR_INFO_VALID_MASK | HDR_ERR_INFO_WRITE_MASK | HDR_ERR_INFO_RESP_MASK |
-                      HDR_ERR_INFO_JOB_MASK | HDR_ERR_INFO_SOURCE_MASK),
-      0, "ERR_INFO reserved bits");
+  check_eq(field(data, HDR_ERR_INFO_SOURCE_MASK, HDR_ERR_INFO_SOURCE_SHIFT), 7, "ERR_INFO.SOURCE");
+  err_pulse(second);
+  reg_expect(HDR_ERR_ADDR_LO, 32'h1234_5678, "ERR_ADDR_LO keeps the first failure");
+  expect_err_regs("second failure");
 
-  pulses = clear_pulses;
+  // a partial write is refused and clears nothing
   apb_access(1'b1, HDR_ERR_INFO, 0, 4'h3, data, error);
-  wait_cycles(2);
-  check(error && clear_pulses == pulses, "partial write to ERR_INFO clears nothing");
-  reg_write(HDR_ERR_INFO, 32'h1234);
-  wait_cycles(2);
-  check_eq(clear_pulses - pulses, 1, "ERR_INFO write pulses the clear once");
-  axi_fe_err <= '0;
+  check(error, "pslverr on a partial write to ERR_INFO");
+  expect_err_regs("after a refused write");
 
-  // counters
+  // a clear against an event from two cycles before to two cycles after it
+  met = err_clears_met;
+  for (int offset = -2; offset <= 2; offset++) begin
+    if (!err_model.valid) err_pulse(random_err_event());
+    err_write_with_event(random_err_event(), offset);
+    wait_cycles(2);
+    expect_err_regs($sformatf("clear with an event %0d cycles from it", offset));
+  end
+  check_eq(err_clears_met - met, 1, "one clear met an event in its cycle");
+  reg_write(HDR_ERR_INFO, 0);
+  expect_err_regs("cleared with no event");
+  check(!err_model.valid, "capture empty after a clear");
+
+  // the capture lives in the front end, so it holds and clears while the engine sleeps
+  err_pulse(random_err_event());
+  sleep_engine("failure held");
+  expect_err_regs("failure held while asleep");
+  check(err_model.valid, "capture valid while asleep");
+  reg_write(HDR_ERR_INFO, 32'hFFFF_FFFF);
+  check_eq(fe_top_clock_enable, 0, "engine asleep through the clear");
+  expect_err_regs("cleared while asleep");
+  check(!err_model.valid, "capture empty after a clear while asleep");
+
+  // after that clear, a new failure is taken when the engine next runs
+  wake_engine();
+  err_pulse(random_err_event());
+  sleep_engine("new failure");
+  expect_err_regs("new failure held while asleep");
+  check(err_model.valid, "new failure kept after a clear while asleep");
+
+  // a clear that meets a failure, then sleep
+  wake_engine();
+  late = random_err_event();
+  err_write_with_event(late, 0);
+  sleep_engine("clear against a failure");
+  expect_err_regs("failure that met a clear, held while asleep");
+  check(err_model == late, "the failure that met the clear is held");
+  reg_write(HDR_ERR_INFO, 0);
+  expect_err_regs("cleared again while asleep");
+endtask
+
+// COUNTERS
+task automatic test_counters();
   reg_write(HDR_CTRL, HDR_CTRL_CLEAR_COUNTERS_MASK);
   @(posedge clk);
   walker_fe_pass1 <= 1'b1;
@@ -928,6 +1056,7 @@ task automatic test_random(input int count);
   csize = $urandom_range(9, 2);
   configure(rand_addr(64) % (LIMIT - 64 * 16), dsize, rand_addr(64) % (LIMIT - 64 * 16), csize);
   reg_write(HDR_IRQ_ENABLE, HDR_IRQ_ALL_MASK);
+  err_event_pct = 3;
   for (int i = 0; i < count; i++) begin
     rd_ready_pct = $urandom_range(100, 20);
     wr_ready_pct = $urandom_range(100, 20);
@@ -936,8 +1065,18 @@ task automatic test_random(input int count);
     done_delay_max = $urandom_range(80, 1);
     post_when_room($urandom_range(1) ? rand_valid_desc() : rand_any_desc(), random_done_status());
     if ($urandom_range(7) == 0) wait_cycles($urandom_range(60));
+    if ($urandom_range(5) == 0) reg_write(HDR_ERR_INFO, $urandom());
+    if (i % 50 == 49) begin
+      stop_random_errors();
+      expect_err_regs($sformatf("random, after %0d jobs", i + 1));
+      err_event_pct = 3;
+    end
   end
   wait_jobs_done("random", 50000);
+  stop_random_errors();
+  expect_err_regs("after random jobs");
+  check(err_events > 0 && err_clears_met > 1, $sformatf(
+        "random error events %0d, clears meeting an event %0d", err_events, err_clears_met));
   reg_write(HDR_IRQ_STATUS, HDR_IRQ_ALL_MASK);
   reg_write(HDR_IRQ_ENABLE, 0);
   expect_asleep("after random jobs");
@@ -948,8 +1087,9 @@ initial begin
   test_reset_access();
   test_header_codes();
   test_registers();
-  test_capture_and_counters();
+  test_counters();
   test_basic();
+  test_error_capture();
   test_w1c_race();
   test_validation();
   test_in_flight();
@@ -961,7 +1101,7 @@ initial begin
   test_reset_mid_traffic();
   test_random(300);
   wait_cycles(20);
-  check_eq(clear_pulses, 1, "error capture cleared by the ERR_INFO write alone");
+  expect_err_regs("end of test");
   $display("test-frontend: %0d passed, %0d failed", passed, failed);
   if (failed != 0) $error("test-frontend failed");
   $finish;
