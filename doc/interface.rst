@@ -80,9 +80,9 @@ to 8 beats, and never crosses a 512-byte boundary. ``axcache`` is 4'b0011 and
 sent in the order of their AWs; as AXI4 allows, a W beat can be accepted
 before its AW when ``awready`` is held low. Read IDs are the reorder-buffer slot numbers (0 to 63).
 Up to 64 reads can be outstanding. The block accepts R beats of different IDs
-in any order and interleaved. ``bready`` is high whenever the unit clocks run
-(see Power) and low while they are stopped, when no write is outstanding.
-``rready``
+in any order and interleaved. ``bready`` is low from reset until the unit
+clocks first run (see Power) and high from then on, also while the clocks are
+stopped. ``rready``
 falls only for a few cycles, one beat before a write skid buffer of the reorder
 buffer could overflow.
 
@@ -534,6 +534,8 @@ Where requests meet
      - Written in job order
    * - Cause set against a write-one-to-clear
      - The cause stays set
+   * - New failure against a write of ``ERR_INFO``
+     - The new failure stays captured
 
 Power
 -----

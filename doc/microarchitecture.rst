@@ -39,13 +39,13 @@ Units
      - Holds
    * - ``shr_frontend``
      - APB registers, descriptor fetch, validation, job table, completion
-       ring, interrupt, clock-enable controller
+       ring, interrupt, error capture, clock-enable controller
    * - ``shr_walker``
      - Issue order of every read, forced pages, pass-2 frame queue, page list,
        append read-modify-write and hazard table
    * - ``shr_axi``
      - Read slots and IDs, 32 KB reorder buffer, delivery by class, write
-       arbitration, B routing, error capture
+       arbitration, B routing, error events
    * - ``shr_mul_array``
      - Query registers, 128 lanes, adder trees, beat and token reductions
    * - ``shr_topk``
@@ -107,7 +107,9 @@ Errors on the stream
 When an R beat answers SLVERR or DECERR, the AXI engine pulses
 ``axi_walker_rd_error_valid`` with the job (for any class but ``DESC``), marks
 the beat with ``error`` and its status code, and records the error in the
-capture registers if they are empty. The walker stops issuing for that job and
+front end's capture registers through a one-cycle error event
+(``axi_fe_err``), so that a clear works while the AXI engine's clock is
+stopped. The walker stops issuing for that job and
 issues its end marker. Every consumer drops the rest of a job's data after an
 error beat.
 
