@@ -109,9 +109,8 @@ When an R beat answers SLVERR or DECERR, the AXI engine pulses
 the beat with ``error`` and its status code, and records the error in the
 front end's capture registers through a one-cycle error event
 (``axi_fe_err``), so that a clear works while the AXI engine's clock is
-stopped. The walker stops issuing for that job and
-issues its end marker. Every consumer drops the rest of a job's data after an
-error beat.
+stopped. The walker stops issuing for that job and issues its end marker.
+Every consumer drops the rest of a job's data after an error beat.
 
 The AXI engine keeps, per job, the status of the first error beat it has
 delivered. When it delivers the job's end marker it sets the marker's
