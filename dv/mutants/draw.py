@@ -1,0 +1,70 @@
+#!/usr/bin/env python3
+"""Draw the mutant lines once: 15 control and 15 datapath lines across the seven units."""
+
+import csv
+import pathlib
+import re
+import subprocess
+import sys
+
+from operators import applicable
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+UNITS = ["frontend", "walker", "axi", "mul_array", "topk", "softmax", "output"]
+CONTROL = re.compile(
+    r"\b(if|case|valid|ready|state|last|error|full|empty|count|pointer|head|tail|"
+    r"credit|busy|stall|enable|pending|done|first|flush|drop|slot)\b|_valid|_ready|_q\b.*\?")
+PER_CLASS = 15
+SEED_TEXT = "shrike-attn mutant draw"
+
+
+def candidates():
+    rows = []
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if path.name.endswith("_pkg.sv"):
+                continue
+            for number, line in enumerate(path.read_text().splitlines(), 1):
+                fault = applicable(line)
+                if fault is None:
+                    continue
+                kind = "control" if CONTROL.search(line.split("//", 1)[0]) else "datapath"
+                rows.append((kind, unit, path.relative_to(ROOT).as_posix(), number,
+                             fault[0], line.strip(), fault[1].strip()))
+    return rows
+
+
+def shuf(lines, count):
+    source = subprocess.run(["bash", "-c", f"yes '{SEED_TEXT}' | head -c 65536"],
+                            check=True, capture_output=True).stdout
+    seed_path = ROOT / "build" / "mutants" / "seed"
+    seed_path.parent.mkdir(parents=True, exist_ok=True)
+    seed_path.write_bytes(source)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_path}"],
+                         input="\n".join(lines) + "\n", check=True, capture_output=True,
+                         text=True).stdout
+    return out.splitlines()
+
+
+def main():
+    table = ROOT / "dv" / "mutants" / "mutants.csv"
+    if table.exists() and "--again" not in sys.argv:
+        sys.exit(f"{table.relative_to(ROOT)} exists; the draw is made once")
+    rows = candidates()
+    keyed = {f"{r[2]}:{r[3]}": r for r in rows}
+    drawn = []
+    for kind in ("control", "datapath"):
+        keys = [k for k, r in keyed.items() if r[0] == kind]
+        drawn += [keyed[k] for k in shuf(keys, PER_CLASS)]
+    with table.open("w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["id", "kind", "unit", "file", "line", "operator", "old", "new", "test"])
+        for index, row in enumerate(drawn, 1):
+            kind, unit, path, number, operator, old, new = row
+            writer.writerow([f"M{index:02d}", kind, unit, path, number, operator, old, new,
+                             f"test-{unit}"])
+    print(f"drew {len(drawn)} lines from {len(rows)} candidates into {table.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test there."""
+
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+COPY = ["rtl", "dv", "tools", "lint", "syn", "Makefile"]
+TIMEOUT_S = 900
+
+
+def build_ok(tree):
+    """The mutated design must still read cleanly, or the row does not build."""
+    result = subprocess.run(
+        ["slang", "-q", "-f", "rtl/shr_attn.f", "-f", "rtl/macros/macros.f", "--top", "shr_attn"],
+        cwd=tree, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def run_row(row, work):
+    tree = work / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for name in COPY:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, tree / name)
+        else:
+            shutil.copy2(source, tree / name)
+
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+
+    if not build_ok(tree):
+        return "does not build"
+    try:
+        result = subprocess.run(["make", "-s", row["test"], "BUILD=build"], cwd=tree,
+                                capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    (work / f"{row['id']}.log").write_text(result.stdout + result.stderr)
+    shutil.rmtree(tree)
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="", help="comma-separated units whose rows run")
+    parser.add_argument("--ids", default="", help="comma-separated row ids")
+    args = parser.parse_args()
+
+    table = ROOT / "dv" / "mutants" / "mutants.csv"
+    waivers = {}
+    waiver_file = ROOT / "dv" / "mutants" / "waivers.csv"
+    if waiver_file.exists():
+        with waiver_file.open() as handle:
+            waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    with table.open() as handle:
+        rows = list(csv.DictReader(handle))
+    units = set(filter(None, args.units.split(",")))
+    ids = set(filter(None, args.ids.split(",")))
+    rows = [r for r in rows if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
+    if not rows:
+        sys.exit("no mutant rows selected")
+
+    work = ROOT / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    killed = failed = 0
+    for row in rows:
+        outcome = run_row(row, work)
+        waived = row["id"] in waivers
+        print(f"{row['id']} {row['unit']:9} {row['file']}:{row['line']} {row['operator']:16} "
+              f"{outcome}{' (waived: ' + waivers[row['id']] + ')' if waived and outcome == 'survived' else ''}",
+              flush=True)
+        if outcome == "killed":
+            killed += 1
+        elif outcome == "survived" and waived:
+            killed += 0
+        else:
+            failed += 1
+    print(f"mutants: {killed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
