@@ -39,3 +39,9 @@ $(BUILD)/model/%.log: model/%.m
 	$(BUILD)/model/$* > $@ 2>&1 || (tail -40 $@; exit 1)
 	@grep -q "No error found" $@ || (tail -40 $@; exit 1)
 	@grep -E "states, .* rules fired" $@
+
+# MUTANTS
+UNITS ?=
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py $(if $(UNITS),--units $(UNITS))

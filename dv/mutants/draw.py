@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw the mutant lines once: 15 control and 15 datapath lines across the seven units."""
 
+import argparse
 import csv
 import pathlib
 import re
@@ -46,23 +47,43 @@ def shuf(lines, count):
     return out.splitlines()
 
 
+def write(table, drawn, first, mode):
+    with table.open(mode, newline="") as handle:
+        writer = csv.writer(handle)
+        if mode == "w":
+            writer.writerow(["id", "kind", "unit", "file", "line", "operator", "old", "new", "test"])
+        for index, row in enumerate(drawn, first):
+            kind, unit, path, number, operator, old, new = row
+            writer.writerow([f"M{index:02d}", kind, unit, path, number, operator, old, new,
+                             f"test-{unit}"])
+
+
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--add", type=int, default=0, help="add rows of --kind to the table")
+    parser.add_argument("--kind", choices=["control", "datapath"], default="control")
+    args = parser.parse_args()
     table = ROOT / "dv" / "mutants" / "mutants.csv"
-    if table.exists() and "--again" not in sys.argv:
-        sys.exit(f"{table.relative_to(ROOT)} exists; the draw is made once")
     rows = candidates()
     keyed = {f"{r[2]}:{r[3]}": r for r in rows}
+    if args.add:
+        # Later draws only add rows, never lines already drawn.
+        with table.open() as handle:
+            present = list(csv.DictReader(handle))
+        taken = {f"{r['file']}:{r['line']}" for r in present}
+        keys = [k for k, r in keyed.items() if r[0] == args.kind and k not in taken]
+        drawn = [keyed[k] for k in shuf(keys, args.add)]
+        first = max(int(r["id"][1:]) for r in present) + 1
+        write(table, drawn, first, "a")
+        print(f"added {len(drawn)} rows to {table.relative_to(ROOT)}")
+        return
+    if table.exists():
+        sys.exit(f"{table.relative_to(ROOT)} exists; the draw is made once")
     drawn = []
     for kind in ("control", "datapath"):
         keys = [k for k, r in keyed.items() if r[0] == kind]
         drawn += [keyed[k] for k in shuf(keys, PER_CLASS)]
-    with table.open("w", newline="") as handle:
-        writer = csv.writer(handle)
-        writer.writerow(["id", "kind", "unit", "file", "line", "operator", "old", "new", "test"])
-        for index, row in enumerate(drawn, 1):
-            kind, unit, path, number, operator, old, new = row
-            writer.writerow([f"M{index:02d}", kind, unit, path, number, operator, old, new,
-                             f"test-{unit}"])
+    write(table, drawn, 1, "w")
     print(f"drew {len(drawn)} lines from {len(rows)} candidates into {table.relative_to(ROOT)}")
 
 

@@ -2,6 +2,8 @@
 """Apply each mutant of the table to a copy of the tree and run its test there."""
 
 import argparse
+import concurrent.futures
+import os
 import csv
 import pathlib
 import shutil
@@ -57,6 +59,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose rows run")
     parser.add_argument("--ids", default="", help="comma-separated row ids")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     table = ROOT / "dv" / "mutants" / "mutants.csv"
@@ -76,17 +79,16 @@ def main():
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     killed = failed = 0
-    for row in rows:
-        outcome = run_row(row, work)
-        waived = row["id"] in waivers
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, work), rows))
+    for row, outcome in zip(rows, outcomes):
+        waived = row["id"] in waivers and outcome == "survived"
+        note = f" (waived: {waivers[row['id']]})" if waived else ""
         print(f"{row['id']} {row['unit']:9} {row['file']}:{row['line']} {row['operator']:16} "
-              f"{outcome}{' (waived: ' + waivers[row['id']] + ')' if waived and outcome == 'survived' else ''}",
-              flush=True)
+              f"{outcome}{note}")
         if outcome == "killed":
             killed += 1
-        elif outcome == "survived" and waived:
-            killed += 0
-        else:
+        elif not waived:
             failed += 1
     print(f"mutants: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
