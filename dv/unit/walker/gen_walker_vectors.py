@@ -308,6 +308,10 @@ def build(seed):
     f2 = [99] * 12
     f2[10] = 101
     attend(case, rng, 2, 20, 16 * 12, f2, high_pool)
+    # Page 0 faults, so the fault meets the first K burst with the issue register free
+    f4 = [99] * 6
+    f4[0] = 100
+    attend(case, rng, 1, 4, 16 * 6, f4, high_pool)
 
     # Read errors: a pass-1 summary, a pass-2 block-table beat, a V burst
     f3 = frames(30)
