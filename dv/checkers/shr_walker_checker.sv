@@ -6,6 +6,8 @@ module shr_walker_checker
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
+    input logic                                   dispatch_ready,
+    input logic                                   done_valid,
     input logic                                   rd_valid,
     input logic                                   rd_ready,
     input rd_req_t                                rd_req,
@@ -58,6 +60,13 @@ module shr_walker_checker
   logic summary_hazard;
 
   assign rd_take = rd_valid && rd_ready;
+
+  // QUIET IN RESET
+  // Checked from the second edge of a reset on, outside the default disable.
+  quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !dispatch_ready && !done_valid && !rd_valid &&
+      !beat_ready && !scan_ready && !summary_wr_valid && !list_wr_valid)
+  else $error("walker handshake output high in reset");
 
   // HANDSHAKE STABILITY
   rd_stable :
@@ -139,6 +148,8 @@ endmodule
 bind shr_walker shr_walker_checker u_walker_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .dispatch_ready  (walker_fe_dispatch_ready),
+    .done_valid      (walker_fe_done_valid),
     .rd_valid        (walker_axi_rd_valid),
     .rd_ready        (axi_walker_rd_ready),
     .rd_req          (walker_axi_rd_req),
