@@ -543,9 +543,13 @@ Power
 Every unit except the front end runs on its own gated clock. The clocks run
 while a descriptor is posted (with ``ENABLE`` set), being fetched or held, a
 job is in flight, or any read, W beat or B response is outstanding, and stop
-otherwise. No flop outside
-the front end is enabled while the block is idle, and the SRAM chip enables are
-low.
+otherwise. All unit clocks start and stop together. They tick from the second
+edge after the register write that posts a descriptor or sets ``ENABLE`` with
+one posted, and no later than the third edge after the last R beat or B
+response they stop. Writes that post nothing (``CTRL`` with an empty ring, a
+``DESC_TAIL`` equal to ``DESC_HEAD`` or out of range, ``COMP_HEAD``, the
+interrupt registers) do not wake the block. No flop outside the front end is
+enabled while the block is idle, and the SRAM chip enables are low.
 
 Arithmetic
 ----------
