@@ -105,6 +105,7 @@ module shr_frontend
   logic checked_valid;
   desc_checked_t checked;
   logic [1:0] check_count;
+  logic [GATED_UNITS-1:0] clock_enable_q;
   logic enable_delayed;  // the clock enables one cycle back
 
   // JOB TABLE STATE
@@ -151,7 +152,7 @@ module shr_frontend
     register_view.ctrl_enable = ctrl_enable;
     register_view.busy = busy;
     register_view.halted = halt_state == HALT_STOPPED;
-    register_view.asleep = fe_top_clock_enable == '0;
+    register_view.asleep = clock_enable_q == '0;
     register_view.in_flight = jobs_count;
     register_view.desc_base = desc_base;
     register_view.desc_size = desc_size;
@@ -361,7 +362,7 @@ module shr_frontend
   logic beat_drop;
 
   assign fetch_allowed = ctrl_enable && halt_state == HALT_RUN && desc_fetch != desc_tail &&
-      desc_used < DESC_COUNT_W'(DESC_BUFFER) && fe_top_clock_enable[UNIT_AXI] && enable_delayed;
+      desc_used < DESC_COUNT_W'(DESC_BUFFER) && clock_enable_q[UNIT_AXI] && enable_delayed;
   assign fetch_issue = fetch_allowed && (!fe_axi_rd_valid || axi_fe_rd_ready);
   assign beat_take = axi_fe_beat_valid && fe_axi_beat_ready;
   assign beat_check = beat_take && !axi_fe_beat.error && halt_state == HALT_RUN;
@@ -603,12 +604,17 @@ module shr_frontend
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_top_clock_enable <= '0;
+      clock_enable_q <= '0;
       enable_delayed <= 1'b0;
     end else begin
-      fe_top_clock_enable <= {GATED_UNITS{wake}};
-      enable_delayed <= fe_top_clock_enable[UNIT_AXI];
+      clock_enable_q <= {GATED_UNITS{wake}};
+      enable_delayed <= clock_enable_q[UNIT_AXI];
     end
   end
+
+  // The gated units are clocked while reset is held, so that their flops reset
+  // even when simulation sees no falling edge of the reset. The enables drop at
+  // the edge that releases reset, before any unit leaves it.
+  assign fe_top_clock_enable = clock_enable_q | {GATED_UNITS{!rst_n}};
 
 endmodule
