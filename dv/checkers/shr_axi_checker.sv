@@ -107,7 +107,7 @@ module shr_axi_checker
 
   // RESET
   property p_quiet_in_reset;
-    @(posedge clk) !rst_n |-> !(m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready ||
+    @(posedge clk) !rst_n ##1 !rst_n |-> !(m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready ||
         m_axi_bready || axi_fe_rd_ready || axi_walker_rd_ready || axi_fe_beat_valid ||
         axi_walker_beat_valid || axi_mul_beat_valid || axi_output_wr_ready ||
         axi_walker_summary_wr_ready || axi_walker_list_wr_ready || axi_fe_wr_ready ||

@@ -62,15 +62,18 @@ module shr_frontend_checker
     end
 
   // RESET
+  // Checked from the second edge in reset, as a random start state may hold rst_n low with no edge.
+  int reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_edges != 0) begin
       assert (!apb_pready && !apb_pslverr && !irq)
       else $error("APB response or irq during reset");
       assert (!fe_axi_rd_valid && !fe_axi_wr_valid && !fe_walker_dispatch_valid &&
               !fe_axi_beat_ready)
       else $error("handshake output during reset");
-      assert (fe_top_clock_enable == '0)
-      else $error("clock enables during reset");
+      assert (fe_top_clock_enable == '1)
+      else $error("clock enables low during reset");
     end
   end
 

@@ -57,8 +57,11 @@ module shr_output_checker
   assign wr_take = output_axi_wr_valid && axi_output_wr_ready;
 
   // RESET
+  // Checked from the second edge in reset, as a random start state may hold rst_n low with no edge.
+  int reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_edges != 0) begin
       ready_low_in_reset :
       assert (!output_mul_product_ready && !output_softmax_sums_ready && !output_axi_wr_valid &&
               !output_fe_done_valid);

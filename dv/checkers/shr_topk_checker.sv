@@ -51,7 +51,7 @@ module shr_topk_checker
   else $error("heap operations closer than %0d cycles", OP_SPACING);
 
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !topk_mul_score_ready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !topk_mul_score_ready)
   else $error("score ready high in reset");
 
   // HEAP AND BITMAP
@@ -77,7 +77,7 @@ module shr_topk_checker
   else $error("scan item changed or dropped before it was taken");
 
   scan_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !topk_walker_scan_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !topk_walker_scan_valid)
   else $error("scan valid high in reset");
 
   none_is_last :
