@@ -57,9 +57,16 @@ Requirements
      -
    * - Operand registers enabled on at most 2% more cycles than valid beats,
        no flop outside the front end enabled while idle
-     - Bound checker of the multiply array and clock-gate assertions; the
-       testbench gives ``jobs_pending`` for per-job windows
+     - ``top-standard`` counts the edges on which the multiply array loads
+       lane operands against the QUERY, SUMMARY, KEY and VALUE beats it takes,
+       both as its bound checker sees them; the power monitor counts unit
+       clock edges while idle in every test
      -
+   * - Unit clocks run while a descriptor is posted with ``ENABLE`` set, a job
+       is in flight or AXI traffic is outstanding, and stop otherwise;
+       ``STATUS.ASLEEP``
+     - ``top-power``; power monitor in every test
+     - ``doorbell_during_completion``
    * - Every read burst returns exactly once, IDs not reused while
        outstanding
      - AXI monitor in every test
@@ -84,7 +91,7 @@ Requirements
      - ``append_slot_0``, ``append_slot_nonzero``,
        ``append_then_read_same_frame``
    * - SLVERR mid-pass ends the job with an error status and no output
-     - ``top-errors``
+     - ``top-errors``, ``top-read-errors``
      - ``read_error_pass1``, ``read_error_pass2``, ``read_slverr``,
        ``read_decerr``
    * - Negative query channels
@@ -94,33 +101,43 @@ Requirements
      - ``top-random``
      - ``ar_stalled``, ``aw_stalled``, ``w_stalled``, ``rready_low``
    * - Reset in mid-traffic and an access in the first cycle after it ends
-     - ``top-reset``; reset values checked by the AXI monitor in every test
+     - ``top-reset`` (reset in pass 1, and reset with reads outstanding and a
+       W burst half sent, each followed by an access in the first cycle and a
+       full job; accesses started while ``rst_n`` is low); outputs in and
+       after reset checked by the AXI and power monitors in every test
      - ``reset_mid_traffic``
    * - Random initial state
-     - ``top-random-start``
+     - ``top-random-start``: ``rst_n`` rises at time zero and falls one step
+       later, and the outputs are checked on the last edge of the reset hold
+       and on every edge after it
      -
    * - Descriptor validation and status codes
-     - ``top-errors``
+     - ``top-errors``, ``top-validation``, ``top-read-errors``,
+       ``top-write-errors``, ``top-address-fault``
      - ``validation_error``, ``address_fault``, ``write_error_output``,
        ``write_error_page_list``
    * - Fatal halts on a descriptor read error and a completion write error,
        and the resume
-     - ``top-fatal``
+     - ``top-fatal``, ``top-fatal-halt``
      -
    * - Register access rules, counters
      - ``top-registers``
      -
    * - Completion ring full: dispatch waits and nothing is overwritten
-     - ``top-ring-full``
+     - ``top-ring-full``, ``top-comp-ring``
      -
    * - Completion records in job order, interrupt causes
      - Scoreboard and interrupt monitor in every test; ``IRQ_STATUS`` read
        at the end
      - ``irq_flag``, ``jobs_overlapping``
    * - AXI rules (INCR, 64-byte beats, 1 to 8 beats, no 512-byte crossing,
-       write ID 0, full strobes, W after its AW, ``bready`` high)
-     - AXI monitor in every test
-     -
+       write ID 0, full strobes, W bursts in AW order with ``wlast`` on each
+       AW's last beat, W ahead of its AW only while ``awready`` is low,
+       ``bready`` low from reset until the unit clocks first run and high
+       from then on)
+     - AXI monitor in every test; ``top-append-random`` and
+       ``top-append-hazard`` hold ``awready`` low for up to 40 cycles
+     - ``w_ahead_of_aw``
 
 Design review findings
 ----------------------
@@ -133,12 +150,12 @@ Design review findings
      - Top-level test or check
      - Cover points
    * - 1: slot-0 append made no hazard entry
-     - ``top-append``; the monitor flags any read that overlaps a write
-       awaiting its B
+     - ``top-append``, ``top-append-hazard``, ``top-append-fill``; the
+       monitor flags any read that overlaps a write awaiting its B
      - ``append_then_read_same_frame``
    * - 2: failed append left its hazard entry
-     - ``top-errors`` (failed append, then an append and an attend on its
-       page)
+     - ``top-errors``, ``top-append-read-error`` (key and summary read
+       errors, then appends and attends on the same frames)
      - ``read_error_append``
    * - 3: pass-2 lookahead with a one-line store
      - ``top-new-line``; ``top-standard`` pass-2 rate
@@ -147,23 +164,60 @@ Design review findings
      - ``top-one-token``
      - ``last_page_one_token``
    * - 5: reset with reads and a write outstanding
-     - ``top-reset``
+     - ``top-reset`` (reads outstanding and a W burst half sent)
      - ``reset_mid_traffic``
    * - 6: units gated with a read in flight
-     - ``top-back-to-back`` (doorbell during a completion write)
+     - ``top-power`` (second doorbell swept from two edges before the
+       completion AW to four edges after its B), ``top-back-to-back``; the
+       power monitor flags a stopped unit clock with AXI traffic outstanding
      - ``doorbell_during_completion``
    * - 10: pass-1 block-table burst past the table
-     - ``top-errors`` (DECERR past the last needed beat)
+     - ``top-errors`` (DECERR past the last needed beat), ``top-table-end``
      -
    * - 11 and R2-1: page-list write error did not stop the output
-     - ``top-errors``; scoreboard checks every page-list B before the output
+     - ``top-errors``, ``top-review-late-list``; scoreboard checks every
+       page-list B before the output
      - ``write_error_page_list``
+   * - 13: appends could not pipeline
+     - ``top-append-spacing`` prints the spacing of block-table reads
+     -
    * - R2-2: failed slot-0 append retried alone
-     - ``top-append`` (retry from slot 0 up)
+     - ``top-append``, ``top-review-retry`` (retry from slot 0 up and from
+       slot 2 up, summary checked against the keys)
+     - ``read_error_append``
+   * - R2-3: fatal halt with jobs in flight
+     - ``top-review-fatal-drain``, ``top-fatal-halt``
      -
 
-Findings 7, 8, 9, 12 and 13 and R2-3 are covered by unit tests, the
-read-stream model and the front-end tests, as the design review lists.
+Findings 7, 8, 9 and 12 are covered by unit tests and the read-stream model,
+as the design review lists.
+
+Clock gating
+------------
+
+The power monitor is bound to the top in every test. It counts the rising
+edges of each unit clock and follows the ports: reads, W bursts and B
+responses outstanding, and the descriptors posted through ``DESC_TAIL`` whose
+completion record has not been answered. The Power section gives no latency,
+so the monitor applies these rules:
+
+* Every unit clock ticks on every edge from the second edge after the
+  register write that posts a descriptor with ``ENABLE`` set (or sets
+  ``ENABLE`` with one posted) until that job's record is answered. A fatal
+  halt suspends the rule until ``ENABLE`` is written after the unit clocks
+  have stopped.
+* The unit clocks tick together, and none stops while a read, W beat or B
+  response is outstanding or a valid is high on AR, AW or W.
+* No unit clock ticks from the third edge after the one that ends the last
+  open job or outstanding transfer (a B or the last R beat), and from the
+  third edge of reset. These are the idle edges that ``top-standard``
+  reports.
+* A ``STATUS`` read with ``ASLEEP`` = 1 allows no unit clock edge from its
+  access edge until the next write of ``DESC_TAIL`` or ``CTRL``, and a read
+  with ``ASLEEP`` = 0 needs one on the edge before, at or after it.
+* Every valid and ready output, ``pready``, ``pslverr`` and ``irq`` are low
+  100 ps after ``rst_n`` falls and at every falling clock edge until the
+  third rising edge after ``rst_n`` rises.
 
 Cover points
 ------------
@@ -212,6 +266,8 @@ job are counted when the job is rung.
        completes ahead of an older one
    * - ``rready_low``, ``ar_stalled``, ``aw_stalled``, ``w_stalled``
      - A valid waits for ready on that channel
+   * - ``w_ahead_of_aw``
+     - A W beat is accepted before its AW
    * - ``jobs_overlapping``
      - A job reads before the previous job's completion
    * - ``doorbell_during_completion``
@@ -219,12 +275,182 @@ job are counted when the job is rung.
    * - ``reset_mid_traffic``
      - Reset is asserted with reads outstanding
 
+Appends and review cases
+------------------------
+
+These tests predict every record, summary and output with the reference
+model. Where a test depends on a summary, it also checks the intent against a
+second model run that has not seen the appends, and reads the summary that the
+design wrote back from memory and compares it with the bounds of the keys.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Cases and checks
+   * - ``top-append-hazard``
+     - Append slot 0, append slot 1 and an attend on one page, rung together,
+       four times (write latency 20 and 300, then backpressure, interleaved
+       R beats and long ``awready`` stalls). The keys and a negative query
+       make the page rank first only when the attend sees both keys
+   * - ``top-append-read-error``
+     - A failing key read with an append and an attend of the same frame
+       behind it, a failing summary read on a forced page with a slot-0
+       append and an attend behind it, and a failing summary read on a scored
+       page. Then appends to all three frames and an attend must complete
+   * - ``top-append-fill``
+     - Slots 0 to 15 on two pages, interleaved, then an attend with k = 2.
+       One page starts with a summary that selects it and gets small keys,
+       the other starts with a zero summary and gets large keys, so the
+       selection swaps only with the new summaries
+   * - ``top-append-random``
+     - Ten batches of 3 to 12 appends and attends over four shared pages of
+       two contexts, with stalls on every channel, interleaved R beats,
+       ``awready`` held low for up to 40 cycles, read latency 20 to 300 and
+       an occasional failing key read
+   * - ``top-append-spacing``
+     - 24 appends to different pages against the 300-cycle memory. Prints
+       the cycles between consecutive block-table reads at the AR port. The
+       specification sets no rate, so the figure is not checked
+   * - ``top-review-late-list``
+     - L = 16 and L = 80 with the page list, whose B comes 1,000 cycles late
+       with SLVERR and DECERR: status 0x33 and 0x43, no output line in
+       memory, capture of the page-list write. Then a late OKAY holds the
+       output of a pass-1 job back, and a job behind it runs
+   * - ``top-review-retry``
+     - Slot 0 fails with slot 1 in flight, and slot 2 fails after slots 0 and
+       1 landed with slot 3 in flight. Each is reissued from the failed slot
+       up, and the final summary must equal the bounds of every key
+   * - ``top-review-fatal-drain``
+     - A completion write error whose B comes 1,000 cycles late, with five
+       attends behind it. ``DESC_HEAD`` read before the B names the jobs
+       taken. Those write their records while ``FATAL``, ``HALTED`` and a
+       cleared ``ENABLE`` must not show, the descriptors not taken issue no
+       read, and the halt state follows (``FATAL`` alone in ``IRQ_STATUS``,
+       as the failed record had the ``IRQ`` flag, ``FATAL_INFO``,
+       ``DESC_HEAD``, ``COMP_TAIL`` counting the failed slot, the capture).
+       Clear, re-enable, and the rest and one more job run
+
+The specification leaves some points open, and these tests take the strict
+reading:
+
+* A W beat may be accepted ahead of its AW only in a cycle where
+  ``awready`` is low. The text allows a second burst's data to lead its AW
+  while an earlier AW waits, and the monitor accepts that.
+* The unit clocks can first run only after a descriptor is posted with
+  ``ENABLE`` set, so ``bready`` must stay low until then. Once it is high it
+  must not fall before the next reset, and a ``STATUS`` read with
+  ``ASLEEP`` = 0 needs ``bready`` high.
+
+A failing job stops issuing at a point the model cannot know, so the
+scoreboard moves a read from a failing job to the next job when both expect
+that address and the next job would otherwise miss it. A later job that skips
+such a read is therefore not flagged.
+
+Errors and limits
+-----------------
+
+These tests predict every status code with the reference model and also
+check the intended code against the Status codes table of the
+specification. Each failing job runs with other jobs in flight, and those
+jobs must complete with their own records and data. After each failing
+response the test reads ``ERR_INFO`` and ``ERR_ADDR``, clears the capture and
+reads ``VALID`` back as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Cases and checks
+   * - ``top-validation``
+     - 25 descriptors, each failing one rule (opcode, H, k, L, alignment of
+       each address, range of the block table, query, output, page list and
+       append block table, and two rules at once to show that the first
+       decides), run alone: no read or write but the descriptor and the
+       record, and the record within read latency plus write latency plus
+       100 cycles of the doorbell. Failures among good jobs. Fields that an
+       opcode does not use are not checked. Regions that end exactly at
+       2^40 are in range. The capture stays empty
+   * - ``top-read-errors``
+     - SLVERR and DECERR on each read class 1 to 9 (block table in pass 1,
+       in pass 2 after pass 1 and with every page selected, of an append,
+       query, summary, K, V, append key and append summary), each between an
+       attend ahead and an attend and two appends behind. No output or
+       summary of the failed job, none of its reads outstanding when its
+       record is answered, capture and clear
+   * - ``top-write-errors``
+     - SLVERR and DECERR on the output (first and last head), the summary
+       (slot 0 and a later slot, with an attend of the same page behind
+       it) and the page list (the only beat, and the second of two, with no
+       output after either); capture with ``WRITE`` set and the AW address
+   * - ``top-fatal-halt``
+     - Descriptor read SLVERR and DECERR behind two long jobs, and
+       completion write SLVERR and DECERR with three jobs in the table
+       behind (DECERR also fails the next record). While the halt drains,
+       ``ENABLE`` stays 1 and ``HALTED`` and ``FATAL`` stay 0, and a write of
+       ``ENABLE`` = 1 does not restart fetching. Then ``STATUS``, ``CTRL``,
+       ``IRQ_STATUS`` (``FATAL`` only, as a failed record raises neither
+       ``DONE`` nor ``ERROR``), ``FATAL_INFO`` (the first failure),
+       ``DESC_HEAD``, ``COMP_TAIL``, the capture, no AXI traffic while
+       halted, only the jobs before ``DESC_HEAD`` run, and the resume runs
+       the rest
+   * - ``top-address-fault``
+     - Frames one frame past 2^40 in pass 1, at a forced page read only in
+       pass 2, with every page selected, and in two appends; frames that end
+       exactly at 2^40 in both passes and appended. A read error ahead of
+       the fault in issue order (query, summary) decides the status, one
+       behind it does not. No output or summary is written and the capture
+       stays empty
+   * - ``top-table-end``
+     - n = 7, 21, 22, 37, 53, 69, 100 and 117 with DECERR on the 256 bytes
+       before each block table and from the line after its last entry to
+       4 KB: every job completes with status 0
+   * - ``top-desc-ring``
+     - Doorbells that post nothing (no traffic, ``STATUS`` reads
+       ``ASLEEP`` only), a ring of five entries filled with four, indices
+       that wrap, a second doorbell while the first descriptors are being
+       fetched, and a ring of two
+   * - ``top-comp-ring``
+     - Rings of three and two entries with ``COMP_HEAD`` moved one record at
+       a time: records stop at ``COMP_HEAD`` + ``COMP_SIZE`` − 1, no record
+       is written into an unread slot, jobs in flight plus unread records
+       stay within ``COMP_SIZE`` − 1, and ``COMP_TAIL`` wraps
+   * - ``top-in-flight``
+     - Eight jobs rung at once: ``IN_FLIGHT`` reaches four and never more,
+       ``BUSY`` is set with jobs in flight, and no more than two descriptors
+       are fetched past the job table
+   * - ``top-limits``
+     - k = 1 with H = 1 and H = 4 (n = k + 6), k = 256 with H = 4 over 300
+       pages, k = 256 with L = (k + 5) × 16 and (k + 5) × 16 + 1, and
+       k = 255 with equal scores
+   * - ``top-lengths``
+     - L = 1, 16, 17, 80, (k + 5) × 16 and (k + 5) × 16 + 1 for k = 1, 3
+       and 16, with infinities and NaNs past L
+   * - ``top-long-context``
+     - L = 131,072 with k = 2 and H = 1, and a short job behind it
+
+The specification leaves some points open, and these tests take the strict
+reading:
+
+* An address fault or a validation failure is not a failing response, so
+  it leaves the capture registers empty.
+* For a read, ``ERR_ADDR`` may name the failing beat or its burst. For a
+  write it names the burst's AW address, and ``ERR_INFO.JOB`` is 0.
+* The specification does not state the depth of the job table. The tests
+  take four from the two-bit ``ERR_INFO.JOB`` field.
+* With a completion write failing, a job whose table entry frees on that
+  record may or may not be taken before the halt. The test accepts either,
+  and requires ``DESC_HEAD``, ``COMP_TAIL`` and the jobs that ran to agree.
+
 Not covered yet
 ---------------
 
-* A fatal halt with jobs still in the job table, and with prefetched
-  descriptors that must be discarded, is not driven at the top level.
 * Writes to read-only registers are not tested, because the specification
   does not say how they answer.
 * Errors on two reads of one job, where the status depends on issue order,
-  are not driven. Each error test places one failing range per job.
+  are not driven. Each read-error test places one failing range per job,
+  and ``top-address-fault`` orders one read error against an address fault.
+* The SRAM chip enables are not checked low while idle at the top level,
+  because the power monitor sees the unit clocks and the ports only.

@@ -19,6 +19,12 @@ class shr_write_burst;
   longint unsigned ready_cycle;
 endclass
 
+typedef struct {
+  longint unsigned base;
+  longint unsigned limit;
+  int cycles;
+} shr_write_delay_t;
+
 class shr_axi_memory;
 
   virtual shr_axi_if vif;
@@ -32,6 +38,8 @@ class shr_axi_memory;
   int stall_percent;
   bit reorder;  // bursts of different IDs return in any order
   bit interleave;  // beats of different IDs interleave on R
+  int aw_hold_percent;  // chance per cycle of holding awready low for a run of cycles
+  shr_write_delay_t write_delays[$];  // extra B latency for writes that start in a range
 
   // STATE
   shr_read_burst reads[$];
@@ -45,6 +53,7 @@ class shr_axi_memory;
   bit ar_ready;
   bit aw_ready;
   bit w_ready;
+  int aw_hold_cycles;
 
   function new(virtual shr_axi_if vif, shr_memory_image memory, shr_random rng);
     this.vif = vif;
@@ -56,6 +65,8 @@ class shr_axi_memory;
     stall_percent = 30;
     reorder = 1;
     interleave = 0;
+    aw_hold_percent = 0;
+    aw_hold_cycles = 0;
   endfunction
 
   // Drops every transaction in flight, as a reset of the memory system does.
@@ -65,9 +76,18 @@ class shr_axi_memory;
     responses.delete();
     early_beats.delete();
     early_last.delete();
+    aw_hold_cycles = 0;
     current = null;
     r_valid = 0;
     b_valid = 0;
+  endfunction
+
+  function void add_write_delay(longint unsigned base, longint unsigned bytes, int cycles);
+    shr_write_delay_t delay;
+    delay.base   = base;
+    delay.limit  = base + bytes;
+    delay.cycles = cycles;
+    write_delays.push_back(delay);
   endfunction
 
   function bit stall();
@@ -116,7 +136,12 @@ class shr_axi_memory;
     offer_write_response();
     ar_ready = !stall();
     aw_ready = !stall();
-    w_ready  = !stall();
+
+    // long awready stalls let W data run ahead of its address
+    if (aw_hold_cycles > 0) aw_hold_cycles--;
+    else if (aw_hold_percent > 0 && rng.chance(aw_hold_percent)) aw_hold_cycles = rng.range(1, 40);
+    if (aw_hold_cycles > 0) aw_ready = 0;
+    w_ready = !stall();
     vif.arready <= ar_ready;
     vif.awready <= aw_ready;
     vif.wready  <= w_ready;
@@ -187,6 +212,8 @@ class shr_axi_memory;
   endfunction
 
   // WRITES
+  // W beats that arrive ahead of their AW wait in early_beats and join a burst
+  // only when its AW is taken, so no data lands without its address.
   function void take_write_address();
     shr_write_burst burst;
     if (!(vif.awvalid && aw_ready)) return;
@@ -220,6 +247,11 @@ class shr_axi_memory;
       void'(addresses.pop_front());
       burst.resp = memory.burst_write_resp(burst.addr, burst.beats);
       burst.ready_cycle = vif.cycle + 64'(write_latency);
+      foreach (write_delays[i]) begin
+        if (burst.addr >= write_delays[i].base && burst.addr < write_delays[i].limit) begin
+          burst.ready_cycle += 64'(write_delays[i].cycles);
+        end
+      end
       responses.push_back(burst);
     end
   endfunction

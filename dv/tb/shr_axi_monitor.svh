@@ -30,11 +30,20 @@ class shr_axi_monitor;
   shr_line_t early_beats[$];
   bit early_last[$];
   bit seen_reset;  // nothing is checked before the first reset
+  bit power_on_done;  // the first reset has been released
+  int reset_hold;  // edges of the current reset, set by the environment
+  int reset_edges;
   int cycles_out_of_reset;
   int rready_low_cycles;
   int irq_unexpected_cycles;
   int irq_missing_cycles;
   int bready_low_cycles;
+  bit clocks_started;  // bready has risen since reset
+  bit wake_allowed;  // a descriptor has been posted with ENABLE set since reset
+  bit enable_mirror;
+  int size_mirror;
+  int tail_mirror;
+  bit job_window;  // from a descriptor read until every rung job has completed
   int rready_low_limit;
   logic [2:0] irq_enable;  // mirror of IRQ_ENABLE kept by the environment
   bit trace;  // print every burst
@@ -67,6 +76,7 @@ class shr_axi_monitor;
     read_bytes = 0;
     read_beats = 0;
     read_order = 0;
+    reset_hold = 1;
     abandon();
   endfunction
 
@@ -91,6 +101,12 @@ class shr_axi_monitor;
     irq_unexpected_cycles = 0;
     irq_missing_cycles = 0;
     bready_low_cycles = 0;
+    clocks_started = 0;
+    wake_allowed = 0;
+    enable_mirror = 0;
+    size_mirror = 0;
+    tail_mirror = 0;
+    job_window = 0;
     ar_waiting = 0;
     aw_waiting = 0;
     w_waiting = 0;
@@ -99,12 +115,18 @@ class shr_axi_monitor;
   task run();
     forever begin
       @(posedge axi.clk);
-      if (axi.rst_n === 1'b0) seen_reset = 1;
-      if (!seen_reset) continue;
-      if (!axi.rst_n) begin
-        check_reset_outputs("in reset");
+      if (axi.rst_n === 1'b0) begin
+        seen_reset = 1;
+        reset_edges++;
+
+        // From a random start the flops are known only once reset has been held,
+        // so the power-on reset is checked on its last edge and later ones on every edge.
+        if (power_on_done || reset_edges >= reset_hold) check_reset_outputs("in reset");
         abandon();
-      end else begin
+      end else if (seen_reset) begin
+        if (reset_edges > 0) power_on_done = 1;
+        reset_edges = 0;
+
         // The edge that ends the partial cycle in which rst_n rose counts as the
         // first, so the two whole cycles after it are the second and third.
         cycles_out_of_reset++;
@@ -146,6 +168,7 @@ class shr_axi_monitor;
     check_write_data();
     check_write_response();
     check_ready_levels();
+    observe_apb();
     check_interrupt();
   endfunction
 
@@ -212,6 +235,7 @@ class shr_axi_monitor;
     read.beats = int'(axi.arlen) + 1;
     read.received = 0;
     read.job = scoreboard.observe_read(read.addr, read.beats, axi.cycle, read.cls);
+    if (read.job == -1) job_window = 1;
     reads[id] = read;
     if (trace) begin
       $display("%0d: AR id %0d at %h, %0d beats, job %0d class %0d", axi.cycle, id, read.addr,
@@ -287,11 +311,18 @@ class shr_axi_monitor;
     end
   endfunction
 
+  // W data may lead its address only while awready holds the address back.
   function void check_write_data();
     if (!(axi.wvalid && axi.wready)) return;
     if (axi.wstrb !== '1) scoreboard.error("write strobes not all set");
+    if (trace) begin
+      $display("%0d: W beat%s%s", axi.cycle, axi.wlast ? ", last" : "",
+               addresses.size() == 0 ? ", ahead of its AW" : "");
+    end
     if (addresses.size() == 0) begin
-      scoreboard.error("W beat ahead of its AW");
+      scoreboard.coverage.hit("w_ahead_of_aw");
+      if (axi.awready !== 1'b0)
+        scoreboard.error("W beat accepted ahead of its AW with awready high");
       early_beats.push_back(axi.wdata);
       early_last.push_back(axi.wlast);
       return;
@@ -328,25 +359,80 @@ class shr_axi_monitor;
   endfunction
 
   // READY LEVELS
-  // bready stays high and rready falls only briefly.
+  // bready is low from reset until the unit clocks first run and high from then
+  // on, also while they are stopped. The clocks can first run only once a
+  // descriptor is posted with ENABLE set, and they must run with a read or
+  // write outstanding, a request presented, or from a descriptor read until
+  // every rung job has completed. rready falls only briefly.
+  function bit clocks_must_run();
+    return reads.size() > 0 || addresses.size() > 0 || responses.size() > 0 ||
+        early_beats.size() > 0 || axi.arvalid === 1'b1 || axi.awvalid === 1'b1 ||
+        axi.wvalid === 1'b1 || job_window;
+  endfunction
+
+  function bit write_outstanding();
+    return addresses.size() > 0 || responses.size() > 0 || early_beats.size() > 0;
+  endfunction
+
   function void check_ready_levels();
+    if (scoreboard.pending_jobs() == 0) job_window = 0;
     if (cycles_out_of_reset <= 3) return;
-    if (axi.bready !== 1'b1) bready_low_cycles++;
-    else begin
-      if (bready_low_cycles != 0) begin
-        $display("%s: bready was low for %0d cycles up to cycle %0d", scoreboard.test_name,
-                 bready_low_cycles, axi.cycle);
+    if (axi.bready === 1'b1) begin
+      if (!clocks_started && !wake_allowed) begin
+        scoreboard.error("bready rose with no descriptor posted since reset");
       end
+      clocks_started = 1;
       bready_low_cycles = 0;
-    end
-    if (bready_low_cycles == 1) begin
-      scoreboard.error($sformatf("bready low %0d cycles after reset", cycles_out_of_reset));
+    end else begin
+      bready_low_cycles++;
+      if (bready_low_cycles == 1 && clocks_started) begin
+        scoreboard.error("bready fell after the unit clocks had run");
+      end
+      if (bready_low_cycles == 1 && clocks_must_run()) begin
+        scoreboard.error($sformatf(
+                         "bready low with the unit clocks needed (reads %0d, writes %0d, jobs %0d)",
+                         reads.size(),
+                         addresses.size() + responses.size(),
+                         scoreboard.pending_jobs()
+                         ));
+      end
     end
     if (axi.rvalid && !axi.rready) rready_low_cycles++;
     else rready_low_cycles = 0;
     if (rready_low_cycles == rready_low_limit) begin
       scoreboard.error($sformatf("rready low for %0d cycles with a beat waiting", rready_low_limit
                        ));
+    end
+  endfunction
+
+  // REGISTER ACCESSES
+  // Accepted writes to CTRL, DESC_SIZE and DESC_TAIL tell when a descriptor is
+  // first posted with ENABLE set. DESC_HEAD is 0 until the clocks have run.
+  function void observe_apb();
+    if (!(apb.psel && apb.penable && apb.pready)) return;
+    if (apb.pwrite && !apb.pslverr) begin
+      case (apb.paddr)
+        SHR_REG_CTRL: enable_mirror = apb.pwdata[0];
+        SHR_REG_DESC_SIZE: begin
+          size_mirror = int'(apb.pwdata[15:0]);
+          tail_mirror = 0;
+        end
+        SHR_REG_DESC_TAIL:
+        if (int'(apb.pwdata[15:0]) < size_mirror) tail_mirror = int'(apb.pwdata[15:0]);
+        default: ;
+      endcase
+      if (enable_mirror && tail_mirror != 0) wake_allowed = 1;
+    end
+    if (!apb.pwrite && apb.paddr == SHR_REG_STATUS) check_asleep(apb.prdata[2]);
+  endfunction
+
+  // A STATUS read shows whether the unit clocks run.
+  function void check_asleep(bit asleep);
+    if (asleep && (write_outstanding() || reads.size() > 0)) begin
+      scoreboard.error("STATUS.ASLEEP reads 1 with a read or write outstanding");
+    end
+    if (!asleep && axi.bready !== 1'b1) begin
+      scoreboard.error("bready low while STATUS.ASLEEP reads 0");
     end
   endfunction
 

@@ -41,6 +41,7 @@ class shr_coverage;
         "ar_stalled",
         "w_stalled",
         "aw_stalled",
+        "w_ahead_of_aw",
         "jobs_overlapping",
         "doorbell_during_completion",
         "reset_mid_traffic"

@@ -60,7 +60,7 @@ class shr_env;
   task start();
     axi.jobs_pending <= 1'b0;
     registers.idle();
-    apb.rst_n <= 1'b1;
+    apb.rst_n = 1'b1;
     fork
       axi_memory.run();
       monitor.run();
@@ -69,9 +69,13 @@ class shr_env;
 
   // Asserts reset between edges, as it is asynchronous, and holds it for the
   // given number of cycles. The memory model drops its transactions with it.
+  // At time zero rst_n falls one step after it rose, so the first reset also
+  // starts with a falling edge.
   task reset(int cycles = 8);
     if (monitor.reads.size() > 0) scoreboard.coverage.hit("reset_mid_traffic");
-    #1;
+    monitor.reset_hold = cycles;
+    if ($time == 0) #1ps;
+    else #1;
     apb.rst_n <= 1'b0;
     repeat (cycles) @(posedge axi.clk);
     #1;

@@ -62,6 +62,11 @@ class shr_scoreboard;
   // interrupt causes expected in IRQ_STATUS
   logic [2:0] irq_expected;
 
+  // A completion write error halts the block once the jobs in its job table are
+  // done. halt_jobs counts the jobs that must complete first, or -1 for all rung.
+  bit fatal_pending;
+  int halt_jobs;
+
   // accuracy against float64 attention
   longint unsigned ulp_elements;
   longint unsigned ulp_within_one;
@@ -78,6 +83,8 @@ class shr_scoreboard;
     printed = 0;
     total_beats = 0;
     irq_expected = 3'b000;
+    fatal_pending = 0;
+    halt_jobs = -1;
     ulp_elements = 0;
     ulp_within_one = 0;
     ulp_max = 0.0;
@@ -111,6 +118,8 @@ class shr_scoreboard;
     read_job = 0;
     completed_jobs = 0;
     irq_expected = 3'b000;
+    fatal_pending = 0;
+    halt_jobs = -1;
   endfunction
 
   function int pending_jobs();
@@ -153,11 +162,40 @@ class shr_scoreboard;
       end
 
       // a later job may read only once this one has issued all it must
+      if (record.job.status == 8'h00 && !record.reads_complete()) reclaim_reads(index);
       if (!(record.reads_complete() || record.job.status != 8'h00)) break;
     end
     error($sformatf(
           "read at %h of %0d beats matches no expected read of job %0d", addr, beats, read_job));
     return -2;
+  endfunction
+
+  // A failing job stops issuing at a point the model cannot know, so a read that
+  // the next job issues at the same address may have been given to the failing
+  // job. Such a read moves to the later job when that job would miss it.
+  function void reclaim_reads(int index);
+    shr_job_record record;
+    record = records[index];
+    foreach (record.job.reads[i]) begin
+      if (record.consumed[i]) continue;
+      for (int earlier = index - 1; earlier >= 0; earlier--) begin
+        shr_job_record failing;
+        bit moved;
+        failing = records[earlier];
+        if (failing.job.status == 8'h00) break;
+        moved = 0;
+        foreach (failing.job.reads[j]) begin
+          if (failing.consumed[j] && failing.job.reads[j].addr == record.job.reads[i].addr &&
+              failing.job.reads[j].beats == record.job.reads[i].beats) begin
+            failing.consumed[j] = 0;
+            record.consumed[i] = 1;
+            moved = 1;
+            break;
+          end
+        end
+        if (moved) break;
+      end
+    end
   endfunction
 
   function void close_reads(int index);
@@ -332,10 +370,13 @@ class shr_scoreboard;
     if (index < 0) return;
     record = records[index];
     record.write_done_cycle[slot] = cycle;
-    if (record.job.writes[slot].point == SHR_WRITE_COMPLETION && resp != 2'b00) begin
+    if (record.job.writes[slot].point != SHR_WRITE_COMPLETION) return;
+    if (resp != 2'b00) fatal_pending = 1;
+    complete(index, cycle, resp == 2'b00);
+    if (fatal_pending && (halt_jobs < 0 ? pending_jobs() == 0 : completed_jobs >= halt_jobs)) begin
       irq_expected[2] = 1'b1;
+      fatal_pending   = 0;
     end
-    if (record.job.writes[slot].point == SHR_WRITE_COMPLETION) complete(index, cycle);
   endfunction
 
   static function string point_name(int point);
@@ -348,7 +389,8 @@ class shr_scoreboard;
   endfunction
 
   // COMPLETION
-  function void complete(int index, longint unsigned cycle);
+  // A record whose write failed raises neither DONE nor ERROR.
+  function void complete(int index, longint unsigned cycle, bit written = 1);
     shr_job_record record;
     shr_ref_job job;
     record = records[index];
@@ -364,6 +406,7 @@ class shr_scoreboard;
     record.completed = 1;
     record.completion_cycle = cycle;
 
+    if (job.status == 8'h00 && !record.reads_complete()) reclaim_reads(index);
     if (job.status == 8'h00 && !record.reads_complete()) begin
       foreach (job.reads[i]) begin
         if (!record.consumed[i]) begin
@@ -396,8 +439,8 @@ class shr_scoreboard;
     end
     if (job.is_attend() && job.status == 8'h00) measure_accuracy(record);
 
-    if (job.descriptor.irq) irq_expected[0] = 1'b1;
-    if (job.status != 8'h00) irq_expected[1] = 1'b1;
+    if (job.descriptor.irq && written) irq_expected[0] = 1'b1;
+    if (job.status != 8'h00 && written) irq_expected[1] = 1'b1;
 
     if (errors == record.errors_at_start) begin
       pass($sformatf(

@@ -1,5 +1,8 @@
 // Top-level tests, one task each, chosen by name.
 
+`include "shr_tests_errors.svh"
+`include "shr_tests_power.svh"
+
 class shr_tests;
 
   shr_env env;
@@ -29,13 +32,23 @@ class shr_tests;
       "equal-scores": equal_scores();
       "negative-query": negative_query();
       "new-line": new_line();
-      "standard": standard();
       "append": append();
+      "append-hazard": append_hazard();
+      "append-read-error": append_read_error();
+      "append-fill": append_fill();
+      "append-random": append_random();
+      "append-spacing": append_spacing();
+      "review-late-list": review_late_list();
+      "review-retry": review_retry();
+      "review-fatal-drain": review_fatal_drain();
       "errors": errors();
-      "reset": reset_traffic();
+      "standard", "reset", "power": shr_power_tests::run_test(this, env, name);
       "fatal": fatal();
       "registers": register_rules();
       "ring-full": ring_full();
+      "validation", "read-errors", "write-errors", "fatal-halt", "address-fault", "table-end",
+      "desc-ring", "comp-ring", "in-flight", "limits", "lengths", "long-context":
+      shr_error_tests::run_test(env, name);
       default: env.scoreboard.error($sformatf("no test named %s", name));
     endcase
     env.check_interrupts();
@@ -607,5 +620,7 @@ class shr_tests;
     attend(context_, 4, 40, 4800, 1);
     env.run_batch();
   endtask
+
+  `include "shr_tests_append.svh"
 
 endclass

@@ -23,6 +23,27 @@ TOP_TEST_SEEDS := \
   fatal:24 \
   registers:25 \
   ring-full:26 \
+  append-hazard:61 \
+  append-read-error:62 \
+  append-fill:63 \
+  append-random:64 \
+  append-spacing:65 \
+  review-late-list:66 \
+  review-retry:67 \
+  review-fatal-drain:68 \
+  validation:41 \
+  read-errors:42 \
+  write-errors:43 \
+  fatal-halt:44 \
+  address-fault:45 \
+  table-end:46 \
+  desc-ring:47 \
+  comp-ring:48 \
+  in-flight:49 \
+  limits:50 \
+  lengths:51 \
+  long-context:52 \
+  power:33 \
   random-start:23
 
 top_test_name = $(word 1,$(subst :, ,$(1)))
