@@ -248,7 +248,8 @@ Both rings are arrays of 64-byte entries at ``BASE + 64 × index``. The
 descriptor ring is empty when ``DESC_HEAD`` equals ``DESC_TAIL``. Software
 posts a descriptor by writing it to memory and then writing the new tail, and
 must leave one entry free, so at most ``DESC_SIZE`` − 1 descriptors are
-posted. The block prefetches up to two descriptors past the jobs in flight.
+posted. The block holds up to four jobs in flight in its job table, each with a
+tag from 0 to 3, and prefetches up to two descriptors past them.
 ``DESC_HEAD`` advances when a descriptor is taken into the job table, so an
 entry before ``DESC_HEAD`` can be reused.
 

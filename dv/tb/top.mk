@@ -49,7 +49,19 @@ TOP_TEST_SEEDS := \
 top_test_name = $(word 1,$(subst :, ,$(1)))
 top_test_seed = $(word 2,$(subst :, ,$(1)))
 
-TOP_TESTS += $(foreach test,$(TOP_TEST_SEEDS),top-$(call top_test_name,$(test)))
+# Tests that fail on a known design fault stay in the suite: they run with
+# the rest, their result is printed, and they do not fail the build. Each one
+# is listed with its reason in the README's known issues.
+TOP_KNOWN_ISSUES :=
+
+TOP_ALL := $(foreach test,$(TOP_TEST_SEEDS),top-$(call top_test_name,$(test)))
+TOP_TESTS += $(filter-out $(addprefix top-,$(TOP_KNOWN_ISSUES)),$(TOP_ALL)) known-issues
+
+.PHONY: known-issues
+known-issues:
+	@for test in $(TOP_KNOWN_ISSUES); do \
+	  $(MAKE) --no-print-directory top-$$test || echo "known issue: top-$$test still fails"; \
+	done
 
 # A run passes only when the simulator exits 0 and the closing line reports no
 # failure. Assertion failures of the checkers are added to the testbench's count.
