@@ -95,7 +95,8 @@ by class:
 
 Only the consumer of the head beat can stall the stream. The stalls that exist
 are V(p) waiting for the probabilities of page p, the output unit holding back
-a job's products until the previous job's accumulators are read out, the
+a job's products until the previous job's accumulators are read out or, after
+a failed job, until that job's sums have arrived and been discarded, the
 walker's merge stage waiting on the write path, and the multiply array's and
 softmax unit's double buffers. Each depends only on slots already delivered or
 on the write path. The front end and the walker issue a read only when they

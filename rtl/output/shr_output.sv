@@ -27,9 +27,10 @@ module shr_output
 
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STATE_ACCUMULATE,
     STATE_DRAIN,
+    STATE_DISCARD,  // error reported, its sums still to come
     STATE_RECIP,
     STATE_READOUT
   } state_e;
@@ -41,7 +42,6 @@ module shr_output
   logic sums_take;
   logic [2:0] beat_heads;
   logic [HEADS-1:0] lane_issue;
-  logic release_job;
 
   assign product_take = mul_output_product_valid && output_mul_product_ready;
   assign beat_take = product_take && !mul_output_product.end_marker;
@@ -62,6 +62,7 @@ module shr_output
   // reads as +0, so no clear of the whole array is needed between jobs.
   fp32_t [HEADS-1:0][GROUPS-1:0][GROUP_CHANNELS-1:0] accumulators;
   logic [HEADS-1:0][GROUPS-1:0] fresh;
+  logic release_job;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] add_in_acc;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] beat_products;
   logic [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_valid;
@@ -142,10 +143,10 @@ module shr_output
   end
 
   // END MARKER AND SUMS
-  // Sums are taken whenever none are held. A job that ended in error may send its sums late
-  // or not at all. Sums come in job order, so at a good job's marker any held sums of another
-  // job are stale and dropped; at an error marker only its own sums are dropped, since the
-  // next job's may already be held.
+  // The softmax unit sends one sums item for every marker, in job order, and they are taken
+  // whenever none are held. An error marker reports done at once, but when its sums have not
+  // come yet the next job's products wait until they have come and been dropped. Sums held
+  // past their own marker would block the softmax unit's next sums, and behind them its pages.
   job_t marker_job;
   status_t marker_status;
   logic sums_held;
@@ -182,6 +183,7 @@ module shr_output
   // responses, so that done reports leave in job order.
   logic drained;
   logic error_done;
+  logic discard_done;
   logic recip_start;
   logic recip_done;
   fp32_t [HEADS-1:0] recip;
@@ -196,9 +198,9 @@ module shr_output
   assign error_done = drained && marker_status != STATUS_OK;
   assign recip_start = drained && marker_status == STATUS_OK && sums_match;
   assign writer_start = state == STATE_RECIP && recip_done;
+  assign discard_done = (error_done || state == STATE_DISCARD) && sums_match;
   assign release_job = error_done || (state == STATE_READOUT && writer_read_out);
-  assign sums_drop = (state == STATE_DRAIN && marker_status == STATUS_OK && sums_held &&
-                     !sums_match) || (error_done && sums_match) || writer_start;
+  assign sums_drop = discard_done || writer_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,11 +213,19 @@ module shr_output
           if (marker_take) state <= STATE_DRAIN;
         end
         STATE_DRAIN: begin
-          if (error_done) begin
+          if (discard_done) begin
             state <= STATE_ACCUMULATE;
             output_mul_product_ready <= 1'b1;
+          end else if (error_done) begin
+            state <= STATE_DISCARD;
           end else if (recip_start) begin
             state <= STATE_RECIP;
+          end
+        end
+        STATE_DISCARD: begin
+          if (discard_done) begin
+            state <= STATE_ACCUMULATE;
+            output_mul_product_ready <= 1'b1;
           end
         end
         STATE_RECIP: begin
@@ -227,6 +237,7 @@ module shr_output
             output_mul_product_ready <= 1'b1;
           end
         end
+        default: state <= STATE_ACCUMULATE;
       endcase
     end
   end

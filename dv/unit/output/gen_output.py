@@ -68,16 +68,21 @@ class Scenario:
         self.rng = rng
         self.lines = []
         self.jobs = 0
+        self.sums = 0
 
     def job(self, heads, pages, last_tokens=TOKENS, error_status=0, error_beat=None,
-            responses=None, sums=None, wild=False, shifts=None, send_sums=True,
-            late_sums=False):
-        """late_sums holds the sums back until this job's marker has been taken."""
+            responses=None, sums=None, wild=False, shifts=None, late_sums=False,
+            sums_after_done=False, pages_wait_for_sums=False):
+        """late_sums holds the sums back until this job's marker has been taken, and
+        sums_after_done until its done report has been seen. With pages_wait_for_sums the beats
+        after the first page wait until every earlier job's sums have been taken, as the softmax
+        unit cannot offer those pages before."""
         rng = self.rng
         tag = self.jobs % 4
         self.jobs += 1
         address = rng.randrange(0, 1 << 32) << 8
         self.lines.append(f'P {tag:x} {heads:x} {address:010x}')
+        sums_before = self.sums
         acc = [[0] * (GROUPS * LANES) for _ in range(HEADS)]
         beats = 0
         for page in range(pages):
@@ -87,6 +92,8 @@ class Scenario:
                 page_shift = [0 if page == 0 else rng.choice([0, 0, 1, 2, 5, 30, 255])
                               for _ in range(HEADS)]
             valid = last_tokens if page == pages - 1 else TOKENS
+            if pages_wait_for_sums and page == 1:
+                self.lines.append(f'G {sums_before:x}')
             for token in range(TOKENS):
                 for group in range(GROUPS):
                     if error_beat is not None and beats == error_beat:
@@ -118,9 +125,11 @@ class Scenario:
         self.lines.append(f'E {tag:x} {error_status:02x}')
         if sums is None:
             sums = [(rng.randrange(127, 133) << 23) | rng.getrandbits(23) for _ in range(HEADS)]
-        if send_sums:
-            after = self.jobs if late_sums else 0
-            self.lines.append(f'S {after:x} {tag:x} ' + ' '.join(f'{s:08x}' for s in sums))
+        after = self.jobs if late_sums else 0
+        after_done = self.jobs if sums_after_done else 0
+        self.lines.append(f'S {after:x} {after_done:x} {tag:x} ' +
+                          ' '.join(f'{s:08x}' for s in sums))
+        self.sums += 1
         if error_status:
             self.lines.append(f'D {tag:x} {error_status:02x}')
             return
@@ -155,20 +164,25 @@ def main():
     scenario.job(heads=4, pages=2, error_status=0x17, error_beat=70)
     scenario.job(heads=3, pages=2, last_tokens=9, responses=[OKAY, SLVERR, DECERR])
     scenario.job(heads=2, pages=1, last_tokens=5)
-    scenario.job(heads=4, pages=1, error_status=0x08, error_beat=0, send_sums=False)
+    scenario.job(heads=4, pages=1, error_status=0x08, error_beat=0, late_sums=True)
     scenario.job(heads=4, pages=2, responses=[DECERR, OKAY, OKAY, SLVERR])
     scenario.job(heads=4, pages=3, wild=True,
                  sums=[0x00000000, 0x7F800000, 0x7FC00000, 0x00812345])
     scenario.job(heads=4, pages=2, sums=[0x7E812345, 0x7F012345, 0x3F800000, 0x00800000],
                  shifts=[[0, 0, 0, 0], [255, 200, 1, 0]])
     scenario.job(heads=2, pages=4, last_tokens=16)
-    scenario.job(heads=4, pages=2, error_status=0x37, error_beat=127, send_sums=False)
+    scenario.job(heads=4, pages=2, error_status=0x37, error_beat=127, sums_after_done=True)
     scenario.job(heads=1, pages=1, error_status=0x26, error_beat=3, late_sums=True)
     scenario.job(heads=4, pages=1, last_tokens=7, late_sums=True)
     scenario.job(heads=2, pages=1, error_status=0x15, error_beat=9, late_sums=True)
-    scenario.job(heads=2, pages=1, error_status=0x18, error_beat=20, send_sums=False)
+    scenario.job(heads=2, pages=1, error_status=0x18, error_beat=20, late_sums=True)
     scenario.job(heads=4, pages=1, last_tokens=16)
     scenario.job(heads=4, pages=1, last_tokens=2)
+    # Two failed jobs whose sums come only after their done reports, then a good job whose
+    # second page waits for those sums.
+    scenario.job(heads=2, pages=1, error_status=0x08, error_beat=0, sums_after_done=True)
+    scenario.job(heads=4, pages=2, error_status=0x25, error_beat=10, sums_after_done=True)
+    scenario.job(heads=3, pages=3, last_tokens=11, pages_wait_for_sums=True)
     with open(args.out, 'w') as handle:
         handle.write('\n'.join(scenario.lines) + '\n')
 

@@ -6,6 +6,8 @@ module tb_output;
 
   typedef struct {
     bit is_params;
+    bit is_gate;  // wait for sums_gate sums to be taken, as the softmax unit's pages do
+    int unsigned sums_gate;
     job_t job;
     logic [2:0] heads;
     addr_t address;
@@ -66,7 +68,9 @@ module tb_output;
   product_item_t products[$];
   sums_t sums_queue[$];
   int unsigned sums_after[$];  // markers that must be taken before these sums are offered
+  int unsigned sums_after_done[$];  // done reports that must be seen first
   int unsigned markers_taken = 0;
+  int unsigned sums_taken = 0;
   write_item_t writes[$];
   resp_t responses[$];
   done_t dones[$];
@@ -139,11 +143,29 @@ module tb_output;
           sums_t sums;
           fp32_t [HEADS-1:0] totals;
           int unsigned after;
-          fields = $fscanf(file, "%h %h %h %h %h %h", after, sums.job, totals[0], totals[1],
-                           totals[2], totals[3]);
+          int unsigned after_done;
+          fields = $fscanf(
+              file,
+              "%h %h %h %h %h %h %h",
+              after,
+              after_done,
+              sums.job,
+              totals[0],
+              totals[1],
+              totals[2],
+              totals[3]
+          );
           sums.totals = totals;
           sums_queue.push_back(sums);
           sums_after.push_back(after);
+          sums_after_done.push_back(after_done);
+        end
+        "G": begin
+          product_item_t item;
+          item = '{default: '0};
+          item.is_gate = 1'b1;
+          fields = $fscanf(file, "%h", item.sums_gate);
+          products.push_back(item);
         end
         "W": begin
           write_item_t write;
@@ -182,6 +204,10 @@ module tb_output;
         job_index++;
         continue;
       end
+      if (item.is_gate) begin
+        wait (sums_taken >= item.sums_gate);
+        continue;
+      end
       if (products.size() != 0 && job_index > 1 && $urandom_range(99) < 20) begin
         mul_output_product = 'x;
         repeat ($urandom_range(6, 1)) @(negedge clk);
@@ -200,13 +226,16 @@ module tb_output;
   task automatic drive_sums();
     while (sums_queue.size() != 0) begin
       int unsigned after;
+      int unsigned after_done;
       after = sums_after.pop_front();
-      wait (markers_taken >= after);
+      after_done = sums_after_done.pop_front();
+      wait (markers_taken >= after && dones_seen >= after_done);
       repeat ($urandom_range(40)) @(negedge clk);
       softmax_output_sums_valid = 1'b1;
       softmax_output_sums = sums_queue.pop_front();
       @(posedge clk);
       while (!output_softmax_sums_ready) @(posedge clk);
+      sums_taken++;
       @(negedge clk);
       softmax_output_sums_valid = 1'b0;
       softmax_output_sums = 'x;
