@@ -18,7 +18,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 
 all: lint test elab
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+test: $(UNIT_TESTS) $(TOP_TESTS) check-model
 
 lint:
 	verilator --lint-only -Wall -f $(RTL_F) -f $(MACROS_F) --top-module shr_attn lint/verilator.vlt

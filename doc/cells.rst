@@ -17,7 +17,7 @@ high, and ``out_valid`` follows ``in_valid`` by the latency in the table. The
 result is combinational from the last internal flop, so the caller registers
 it, for example in an accumulator. An adder result can therefore be fed back
 as an operand one cycle after ``out_valid``, so a sum that is updated every
-three cycles or more closes its loop through one adder.
+four cycles or more closes its loop through one adder.
 
 .. list-table::
    :header-rows: 1
@@ -27,13 +27,14 @@ three cycles or more closes its loop through one adder.
      - Latency
      - Function
    * - ``shr_fp32_add``
-     - 2
-     - FP32 sum. Stage 1 aligns on the exponent difference and adds; a
-       negative difference of equal exponents takes the reverse subtraction
-       so no negate is needed. Stage 2 has two paths. A sum that needs a
-       shift of two places or less is rounded. A longer shift only follows a
-       subtraction of operands whose exponents differ by one or less, which
-       is exact, so that path counts leading zeros and skips the rounder.
+     - 3
+     - FP32 sum. Stage 1 aligns the smaller operand on the exponent
+       difference. Stage 2 adds; a negative difference of equal exponents
+       takes the reverse subtraction so no negate is needed. Stage 3 has two
+       paths. A sum that needs a shift of two places or less is rounded. A
+       longer shift only follows a subtraction of operands whose exponents
+       differ by one or less, which is exact, so that path counts leading
+       zeros and skips the rounder.
    * - ``shr_lane_mul``
      - 2
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
@@ -45,8 +46,11 @@ three cycles or more closes its loop through one adder.
        them, stage 3 rounds the exact product once to FP32 (``out_product``)
        and once to BF16 (``out_product_bf16``).
 
-A first synthesis at the slow ASAP7 corner with a 2,500 ps clock and 400 ps
-of output delay met timing for all three cells, and synthesis estimated about
+The adder had two stages at first. Synthesis of the whole design at the slow
+corner showed its alignment and add in one stage missing 2,500 ps by about
+450 ps, so the add now has a stage of its own. A first synthesis of each cell
+alone at the slow ASAP7 corner with a 2,500 ps clock and 400 ps of output
+delay met timing for all three cells, and synthesis estimated about
 1,100 ps to spare for each if built for speed. The output unit, which feeds
 128 adders back into its accumulators, also met 2,500 ps. These runs were made
 by hand, and no make target repeats them yet.

@@ -125,10 +125,10 @@ count is below the queue's depth, or a result leaves in that same cycle.
      - Reason
    * - Score
      - 4
-     - One result per 8 beats over a latency of 18 cycles
+     - One result per 8 beats over a latency of 25 cycles
    * - Logit
      - 6
-     - One result per 4 beats over a latency of 17 cycles
+     - One result per 4 beats over a latency of 24 cycles
    * - Product
      - 3
      - One result per beat over a latency of 3 cycles

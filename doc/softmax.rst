@@ -44,7 +44,7 @@ four pages are in the unit at once:
 * **Running sums.** A single adder adds the page into l. It first rescales
   each active head's l by the page's shift, then takes slot (token, head) in
   token-major order, one slot a cycle. Each head therefore gets a term every
-  four cycles whatever H is, and the two-stage add closes its loop. Masked
+  four cycles whatever H is, and the three-stage add closes its loop. Masked
   tokens and inactive heads issue nothing but keep their slots.
 
 The output register is freed when the multiply array has taken the page and

@@ -1,4 +1,4 @@
-// Two-stage FP32 adder, round to nearest even, subnormals flushed to zero.
+// Three-stage FP32 adder, round to nearest even, subnormals flushed to zero.
 module shr_fp32_add
   import shr_pkg::*;
 (
@@ -7,7 +7,7 @@ module shr_fp32_add
     input  logic  in_valid,   // operands load only with this
     input  fp32_t in_a,
     input  fp32_t in_b,
-    output logic  out_valid,  // two cycles after in_valid
+    output logic  out_valid,  // three cycles after in_valid
     output fp32_t out_sum
 );
 
@@ -101,27 +101,13 @@ module shr_fp32_add
     };
   end
 
-  // STAGE 1: ADD
-  // A negative difference needs equal exponents, so no bits were shifted out and the reverse
-  // subtraction of the unshifted significands gives its magnitude without a negate stage.
-  logic [SUM_W-1:0] main_sum_s0;
-  logic [SUM_W-1:0] reverse_sum_s0;
-  logic negative_s0;
-  logic [SUM_W-1:0] magnitude_s0;
-
-  always_comb begin
-    if (subtract_s0) main_sum_s0 = {1'b0, big_ext_s0} - {1'b0, small_aligned_s0};
-    else main_sum_s0 = {1'b0, big_ext_s0} + {1'b0, small_aligned_s0};
-    reverse_sum_s0 = {1'b0, small_ext_s0} - {1'b0, big_ext_s0};
-    negative_s0 = subtract_s0 && main_sum_s0[SUM_W-1];
-    magnitude_s0 = negative_s0 ? reverse_sum_s0 : main_sum_s0;
-  end
-
   // STAGE 1 FLOPS
   logic valid_s1;
-  logic [SUM_W-1:0] magnitude_s1;
-  logic [EXP_W-1:0] exp_s1;
-  logic sign_s1;
+  logic [EXT_W-1:0] big_ext_s1;
+  logic [EXT_W-1:0] small_aligned_s1;
+  logic subtract_s1;
+  logic [EXP_W-1:0] big_exp_s1;
+  logic big_sign_s1;
   logic zero_sign_s1;
   logic nan_s1;
   logic inf_s1;
@@ -134,9 +120,11 @@ module shr_fp32_add
 
   always_ff @(posedge clk) begin
     if (valid_s0) begin
-      magnitude_s1 <= magnitude_s0;
-      exp_s1 <= big_exp_s0;
-      sign_s1 <= big_sign_s0 ^ negative_s0;
+      big_ext_s1 <= big_ext_s0;
+      small_aligned_s1 <= small_aligned_s0;
+      subtract_s1 <= subtract_s0;
+      big_exp_s1 <= big_exp_s0;
+      big_sign_s1 <= big_sign_s0;
       zero_sign_s1 <= a_s0[31] & b_s0[31];
       nan_s1 <= a_nan_s0 || b_nan_s0 || (a_inf_s0 && b_inf_s0 && subtract_s0);
       inf_s1 <= a_inf_s0 || b_inf_s0;
@@ -144,75 +132,118 @@ module shr_fp32_add
     end
   end
 
-  // STAGE 2: SHORT SHIFT AND ROUND
+  // STAGE 2: ADD
+  // A negative difference needs equal exponents, so no bits were shifted out and the reverse
+  // subtraction gives its magnitude without a negate stage.
+  logic [SUM_W-1:0] main_sum_s1;
+  logic [SUM_W-1:0] reverse_sum_s1;
+  logic negative_s1;
+  logic [SUM_W-1:0] magnitude_s1;
+
+  always_comb begin
+    if (subtract_s1) main_sum_s1 = {1'b0, big_ext_s1} - {1'b0, small_aligned_s1};
+    else main_sum_s1 = {1'b0, big_ext_s1} + {1'b0, small_aligned_s1};
+    reverse_sum_s1 = {1'b0, small_aligned_s1} - {1'b0, big_ext_s1};
+    negative_s1 = subtract_s1 && main_sum_s1[SUM_W-1];
+    magnitude_s1 = negative_s1 ? reverse_sum_s1 : main_sum_s1;
+  end
+
+  // STAGE 2 FLOPS
+  logic valid_s2;
+  logic [SUM_W-1:0] magnitude_s2;
+  logic [EXP_W-1:0] exp_s2;
+  logic sign_s2;
+  logic zero_sign_s2;
+  logic nan_s2;
+  logic inf_s2;
+  logic inf_sign_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s2 <= 1'b0;
+    else valid_s2 <= valid_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      magnitude_s2 <= magnitude_s1;
+      exp_s2 <= big_exp_s1;
+      sign_s2 <= big_sign_s1 ^ negative_s1;
+      zero_sign_s2 <= zero_sign_s1;
+      nan_s2 <= nan_s1;
+      inf_s2 <= inf_s1;
+      inf_sign_s2 <= inf_sign_s1;
+    end
+  end
+
+  // STAGE 3: SHORT SHIFT AND ROUND
   // A sum with its leading one at bit 27, 26 or 25 shifts by at most two places and may
   // need rounding. A longer shift only follows a subtraction of operands whose exponents
   // differ by one or less, which is exact, so that path skips the rounder.
-  logic [SUM_W-2:0] short_s1;  // below the leading one
-  logic signed [NORM_EXP_W-1:0] short_exp_s1;
-  logic signed [NORM_EXP_W-1:0] short_exp_up_s1;
-  logic [FRAC_W:0] frac_up_s1;
-  logic round_up_s1;
+  logic [SUM_W-2:0] short_s2;  // below the leading one
+  logic signed [NORM_EXP_W-1:0] short_exp_s2;
+  logic signed [NORM_EXP_W-1:0] short_exp_up_s2;
+  logic [FRAC_W:0] frac_up_s2;
+  logic round_up_s2;
 
   always_comb begin
-    if (magnitude_s1[SUM_W-1]) begin
-      short_s1 = magnitude_s1[SUM_W-2:0];
-      short_exp_s1 = $signed({2'b00, exp_s1}) + 1;
-      short_exp_up_s1 = $signed({2'b00, exp_s1}) + 2;
-    end else if (magnitude_s1[SUM_W-2]) begin
-      short_s1 = {magnitude_s1[SUM_W-3:0], 1'b0};
-      short_exp_s1 = $signed({2'b00, exp_s1});
-      short_exp_up_s1 = $signed({2'b00, exp_s1}) + 1;
+    if (magnitude_s2[SUM_W-1]) begin
+      short_s2 = magnitude_s2[SUM_W-2:0];
+      short_exp_s2 = $signed({2'b00, exp_s2}) + 1;
+      short_exp_up_s2 = $signed({2'b00, exp_s2}) + 2;
+    end else if (magnitude_s2[SUM_W-2]) begin
+      short_s2 = {magnitude_s2[SUM_W-3:0], 1'b0};
+      short_exp_s2 = $signed({2'b00, exp_s2});
+      short_exp_up_s2 = $signed({2'b00, exp_s2}) + 1;
     end else begin
-      short_s1 = {magnitude_s1[SUM_W-4:0], 2'b00};
-      short_exp_s1 = $signed({2'b00, exp_s1}) - 1;
-      short_exp_up_s1 = $signed({2'b00, exp_s1});
+      short_s2 = {magnitude_s2[SUM_W-4:0], 2'b00};
+      short_exp_s2 = $signed({2'b00, exp_s2}) - 1;
+      short_exp_up_s2 = $signed({2'b00, exp_s2});
     end
-    round_up_s1 = short_s1[3] && (short_s1[2:0] != '0 || short_s1[4]);
-    frac_up_s1  = {1'b0, short_s1[SUM_W-2-:FRAC_W]} + 1'b1;
+    round_up_s2 = short_s2[3] && (short_s2[2:0] != '0 || short_s2[4]);
+    frac_up_s2  = {1'b0, short_s2[SUM_W-2-:FRAC_W]} + 1'b1;
   end
 
-  // STAGE 2: LONG SHIFT
-  logic [LZ_W-1:0] leading_zeros_s1;
-  logic [SUM_W-1:0] long_s1;
-  logic signed [NORM_EXP_W-1:0] long_exp_s1;
+  // STAGE 3: LONG SHIFT
+  logic [LZ_W-1:0] leading_zeros_s2;
+  logic [SUM_W-1:0] long_s2;
+  logic signed [NORM_EXP_W-1:0] long_exp_s2;
 
   always_comb begin
-    leading_zeros_s1 = LZ_W'(SUM_W);
+    leading_zeros_s2 = LZ_W'(SUM_W);
     for (int unsigned bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      if (magnitude_s1[bit_index]) leading_zeros_s1 = LZ_W'(SUM_W - 1 - bit_index);
+      if (magnitude_s2[bit_index]) leading_zeros_s2 = LZ_W'(SUM_W - 1 - bit_index);
     end
-    long_s1 = magnitude_s1 << leading_zeros_s1;
-    long_exp_s1 = $signed({2'b00, exp_s1}) + 1 -
-        $signed({{(NORM_EXP_W - LZ_W) {1'b0}}, leading_zeros_s1});
+    long_s2 = magnitude_s2 << leading_zeros_s2;
+    long_exp_s2 = $signed({2'b00, exp_s2}) + 1 -
+        $signed({{(NORM_EXP_W - LZ_W) {1'b0}}, leading_zeros_s2});
   end
 
-  // STAGE 2: PACK
-  logic long_shift_s1;
-  logic [FRAC_W-1:0] frac_s1;
-  logic signed [NORM_EXP_W-1:0] final_exp_s1;
+  // STAGE 3: PACK
+  logic long_shift_s2;
+  logic [FRAC_W-1:0] frac_s2;
+  logic signed [NORM_EXP_W-1:0] final_exp_s2;
 
   always_comb begin
-    long_shift_s1 = magnitude_s1[SUM_W-1-:3] == '0;
-    if (long_shift_s1) begin
-      frac_s1 = long_s1[SUM_W-2-:FRAC_W];
-      final_exp_s1 = long_exp_s1;
-    end else if (round_up_s1) begin
-      frac_s1 = frac_up_s1[FRAC_W-1:0];
-      final_exp_s1 = frac_up_s1[FRAC_W] ? short_exp_up_s1 : short_exp_s1;
+    long_shift_s2 = magnitude_s2[SUM_W-1-:3] == '0;
+    if (long_shift_s2) begin
+      frac_s2 = long_s2[SUM_W-2-:FRAC_W];
+      final_exp_s2 = long_exp_s2;
+    end else if (round_up_s2) begin
+      frac_s2 = frac_up_s2[FRAC_W-1:0];
+      final_exp_s2 = frac_up_s2[FRAC_W] ? short_exp_up_s2 : short_exp_s2;
     end else begin
-      frac_s1 = short_s1[SUM_W-2-:FRAC_W];
-      final_exp_s1 = short_exp_s1;
+      frac_s2 = short_s2[SUM_W-2-:FRAC_W];
+      final_exp_s2 = short_exp_s2;
     end
-    if (nan_s1) out_sum = FP32_QNAN;
-    else if (inf_s1) out_sum = {inf_sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-    else if (!long_s1[SUM_W-1]) out_sum = {zero_sign_s1, 31'd0};
-    else if (final_exp_s1 <= 0) out_sum = {sign_s1, 31'd0};
-    else if (final_exp_s1 >= $signed({2'b00, EXP_MAX}))
-      out_sum = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-    else out_sum = {sign_s1, final_exp_s1[EXP_W-1:0], frac_s1};
+    if (nan_s2) out_sum = FP32_QNAN;
+    else if (inf_s2) out_sum = {inf_sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
+    else if (!long_s2[SUM_W-1]) out_sum = {zero_sign_s2, 31'd0};
+    else if (final_exp_s2 <= 0) out_sum = {sign_s2, 31'd0};
+    else if (final_exp_s2 >= $signed({2'b00, EXP_MAX}))
+      out_sum = {sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
+    else out_sum = {sign_s2, final_exp_s2[EXP_W-1:0], frac_s2};
   end
 
-  assign out_valid = valid_s1;
+  assign out_valid = valid_s2;
 
 endmodule

@@ -10,7 +10,7 @@ package shr_mul_pkg;
 
   // PIPELINE DEPTHS
   localparam int unsigned LANE_STAGES = 2;  // shr_lane_mul
-  localparam int unsigned ADD_STAGES = 2;  // shr_fp32_add
+  localparam int unsigned ADD_STAGES = 3;  // shr_fp32_add
   localparam int unsigned TREE_LEVELS = 5;  // 32 products to one sum
   localparam int unsigned BOUNDS = 16;  // pass-1 values per head and beat
 

@@ -59,7 +59,7 @@ module shr_output_recip
   end
 
   // SHARED MULTIPLIER
-  // The first products return three cycles after issue and the Newton products two cycles
+  // The first products return three cycles after issue and the Newton products three cycles
   // after that, by when the last of at most four first products has gone in.
   logic mul_in_valid;
   fp32_t mul_in_a;
@@ -76,12 +76,12 @@ module shr_output_recip
 
   logic [2:0] mul_newton_tag;  // set for r0 * (2 - l * r0)
   logic [2:0][HEAD_W-1:0] mul_head_tag;
-  logic [1:0][HEAD_W-1:0] add_head_tag;
+  logic [2:0][HEAD_W-1:0] add_head_tag;
 
   always_comb begin
     mul_in_valid = issuing || add_out_valid;
     if (add_out_valid) begin
-      mul_in_a = seed[add_head_tag[1]];
+      mul_in_a = seed[add_head_tag[2]];
       mul_in_b = add_out_sum;
     end else begin
       mul_in_a = sums[issue_head];
@@ -114,22 +114,22 @@ module shr_output_recip
 
   // TAGS BESIDE THE ARITHMETIC
   logic [1:0] mul_tag_valid;
-  logic add_tag_valid;
+  logic [1:0] add_tag_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mul_tag_valid <= '0;
-      add_tag_valid <= 1'b0;
+      add_tag_valid <= '0;
     end else begin
       mul_tag_valid <= {mul_tag_valid[0], mul_in_valid};
-      add_tag_valid <= add_in_valid;
+      add_tag_valid <= {add_tag_valid[0], add_in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (mul_in_valid) begin
       mul_newton_tag[0] <= add_out_valid;
-      mul_head_tag[0]   <= add_out_valid ? add_head_tag[1] : issue_head;
+      mul_head_tag[0]   <= add_out_valid ? add_head_tag[2] : issue_head;
     end
     for (int unsigned stage = 1; stage < 3; stage++) begin
       if (mul_tag_valid[stage-1]) begin
@@ -138,7 +138,8 @@ module shr_output_recip
       end
     end
     if (add_in_valid) add_head_tag[0] <= mul_head_tag[2];
-    if (add_tag_valid) add_head_tag[1] <= add_head_tag[0];
+    if (add_tag_valid[0]) add_head_tag[1] <= add_head_tag[0];
+    if (add_tag_valid[1]) add_head_tag[2] <= add_head_tag[1];
   end
 
   // RESULTS

@@ -21,7 +21,7 @@ module shr_softmax
 );
 
   localparam int unsigned MUL_LATENCY = 3;
-  localparam int unsigned ADD_LATENCY = 2;
+  localparam int unsigned ADD_LATENCY = 3;
   localparam int unsigned EXP2_LATENCY = 10;
   localparam int unsigned PROB_LATENCY = ADD_LATENCY + EXP2_LATENCY;
   localparam int unsigned TOKEN_W = $clog2(TOKENS);
