@@ -544,8 +544,9 @@ Power
 Every unit except the front end runs on its own gated clock. The clocks run
 while a descriptor is posted (with ``ENABLE`` set), being fetched or held, a
 job is in flight, or any read, W beat or B response is outstanding, and stop
-otherwise. They also run while reset is held, so that every unit's flops
-reset, and stop from the edge that releases it. All unit clocks start and stop
+otherwise. They also run while the block is in reset (including the two
+cycles after ``rst_n`` rises), so that every unit's flops reset, and stop
+from the edge that ends it. All unit clocks start and stop
 together. They tick from the second
 edge after the register write that posts a descriptor or sets ``ENABLE`` with
 one posted, and no later than the third edge after the last R beat or B

@@ -100,13 +100,77 @@ check-model:
 	  || { tail -20 $(TB_BUILD)/model_dump.log; exit 1; }
 	python3 dv/py/check_model.py $(TB_BUILD)/model_cases.txt
 
-# The same testbench under Verilator, for line and branch coverage.
+# THE SAME TESTBENCH UNDER VERILATOR
+# Its binary exits 0 after $error once the error limit is raised, so a run
+# passes only on its closing line with no failure and no %Error line. Each
+# %Error line is added to the failure count.
 TB_VERILATOR_DIR := $(TB_BUILD)/verilator
+TB_COVERAGE_DIR := $(TB_BUILD)/coverage
+VERILATOR_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 \
+  -Wno-fatal -Wno-lint -Wno-style --top-module tb_shr_attn -o tb_shr_attn
+VERILATOR_TESTS := smoke errors append-hazard
+VERILATOR_TEST_SEEDS = $(filter $(addsuffix :%,$(VERILATOR_TESTS)),$(TOP_TEST_SEEDS))
+COVERAGE_UNITS := frontend walker axi mul_array topk softmax output common
 
-.PHONY: tb-verilator
+# $(1) build folder, $(2) extra Verilator options
+define verilator_build
+	@mkdir -p $(1)
+	verilator $(VERILATOR_TB_FLAGS) $(2) -Mdir $(1) $(TB_SOURCES) > $(1)/build.log 2>&1 \
+	  || { grep -e "%Error" $(1)/build.log | head -20; exit 1; }
+endef
+
+# $(1) build folder, $(2) extra run arguments, with $$name standing for the test
+define verilator_run
+	@status=0; \
+	for test in $(VERILATOR_TEST_SEEDS); do \
+	  name=$${test%%:*}; seed=$${test##*:}; log=$(1)/$$name.log; \
+	  $(1)/tb_shr_attn +TEST=$$name +SEED=$$seed +verilator+error+limit+1000 $(2) > $$log 2>&1; \
+	  code=$$?; \
+	  grep -e "%Error" -e "ERROR" -e "target" -e "ulp" $$log | head -40; \
+	  result=$$(grep "^$$name: [0-9]* passed, [0-9]* failed$$" $$log); \
+	  errors=$$(grep -c "%Error" $$log); \
+	  if [ -z "$$result" ]; then \
+	    echo "$$name: 0 passed, 1 failed (no result line in $$log)"; status=1; continue; \
+	  fi; \
+	  set -- $$result; passed=$$2; failed=$$(( $$4 + errors )); \
+	  if [ $$code -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	  echo "$$name: $$passed passed, $$failed failed"; \
+	  [ $$failed -eq 0 ] || status=1; \
+	done; \
+	exit $$status
+endef
+
+.PHONY: tb-verilator test-verilator coverage
 tb-verilator:
-	@mkdir -p $(TB_VERILATOR_DIR)
-	verilator --binary --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_shr_attn -Mdir $(TB_VERILATOR_DIR) -o tb_shr_attn \
-	  $(TB_SOURCES) > $(TB_VERILATOR_DIR)/build.log 2>&1 \
-	  || { grep -e "%Error" $(TB_VERILATOR_DIR)/build.log | head -20; exit 1; }
+	$(call verilator_build,$(TB_VERILATOR_DIR))
+
+test-verilator: tb-verilator
+	$(call verilator_run,$(TB_VERILATOR_DIR))
+
+# Line and branch coverage of the RTL over the same tests, merged and read
+# per unit from the lcov summary. The top level is wiring only and has no
+# coverage points. The SRAM macro models stand in for the PDK's macros and are
+# left out of every row, the all-units row included.
+coverage:
+	@rm -f $(TB_COVERAGE_DIR)/*.dat
+	$(call verilator_build,$(TB_COVERAGE_DIR),--coverage-line --coverage-user)
+	$(call verilator_run,$(TB_COVERAGE_DIR),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$$name.dat)
+	verilator_coverage -write $(TB_COVERAGE_DIR)/merged.dat \
+	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(VERILATOR_TESTS)))
+	verilator_coverage -write-info $(TB_COVERAGE_DIR)/merged.info $(TB_COVERAGE_DIR)/merged.dat
+	@printf "%-10s %-34s %s\n" unit lines branches
+	@set -f; for unit in $(COVERAGE_UNITS) all; do \
+	  patterns="rtl/$$unit/*"; \
+	  [ $$unit = all ] && patterns="$(foreach unit,$(COVERAGE_UNITS),rtl/$(unit)/*)"; \
+	  lcov --quiet --rc branch_coverage=1 --extract $(TB_COVERAGE_DIR)/merged.info $$patterns \
+	    -o $(TB_COVERAGE_DIR)/$$unit.info > $(TB_COVERAGE_DIR)/$$unit.lcov.log 2>&1 \
+	    || { echo "$$unit: no coverage data"; cat $(TB_COVERAGE_DIR)/$$unit.lcov.log; exit 1; }; \
+	  lcov --rc branch_coverage=1 --summary $(TB_COVERAGE_DIR)/$$unit.info \
+	    > $(TB_COVERAGE_DIR)/$$unit.summary 2>&1; \
+	  lines=$$(sed -n "s/^ *lines\.*: //p" $(TB_COVERAGE_DIR)/$$unit.summary); \
+	  branches=$$(sed -n "s/^ *branches\.*: //p" $(TB_COVERAGE_DIR)/$$unit.summary); \
+	  if [ -z "$$lines" ] || [ -z "$$branches" ]; then \
+	    echo "$$unit: no line or branch summary"; cat $(TB_COVERAGE_DIR)/$$unit.summary; exit 1; \
+	  fi; \
+	  printf "%-10s %-34s %s\n" $$unit "$$lines" "$$branches"; \
+	done
