@@ -27,14 +27,16 @@ Findings
      - Serious
      - Every append makes its hazard entry when its key read is issued and
        clears it on the summary write's B response
-     - ``test-walker`` (hazard cases); top-level append tests
+     - ``test-walker`` (hazard cases), ``top-append-hazard``,
+       ``top-append-random``, ``make model``
    * - 2
      - An append whose key or summary read fails never writes, so its hazard
        entry stayed for ever and later summary reads of the page stalled
      - Serious
      - The entry also clears on the append's end marker when the job ends in
        error
-     - ``test-walker`` (append read error, then append and attend)
+     - ``test-walker`` (append read error), ``top-append-read-error``,
+       ``make model``
    * - 3
      - Pass-2 block-table lookahead with a one-line store either deadlocked
        or allowed one read in flight, giving about 60% valid beats
@@ -42,15 +44,14 @@ Findings
      - A frame queue of at least six entries holds the frames of pages whose
        V is not yet issued plus the lookahead, and is the credit for
        block-table reads
-     - ``test-walker`` (every page on a new line); top-level standard job
-       pass-2 rate
+     - ``test-walker`` (every page on a new line), ``top-new-line``,
+       ``top-standard`` (pass-2 rate), ``make model``
    * - 4
      - L = 16(n − 1) + 1: rows past L may hold Inf or NaN, and a V row
        multiplied by p = 0 gave NaN in every accumulator
      - Serious
      - K and V beats of tokens past L load no operands and add nothing
-     - ``test-mul_array`` (masked tokens); top-level one-valid-token test
-       with Inf and NaN rows
+     - ``test-mul_array`` (masked tokens), ``top-one-token``
    * - 5
      - A reset with reads and a write outstanding: after release, slot 0's ID
        was reused and a stale burst taken as a descriptor
@@ -58,15 +59,15 @@ Findings
      - The block's reset is the reset of its AXI and APB interfaces, and the
        memory system is reset with it, as the interface specification
        states
-     - Top-level reset-in-traffic test
+     - ``top-reset``
    * - 6
      - A doorbell during the previous job's completion write: the descriptor
        read was issued, then the AXI engine was gated when the B returned
      - Serious
      - Units sleep only when no job is in flight, no descriptor is posted,
        fetched or held, and nothing is outstanding on AXI
-     - ``test-frontend`` (doorbell during completion write); clock-gate
-       assertions
+     - ``test-frontend`` (doorbell sweep), ``top-power`` (doorbell sweep
+       and the power monitor bound into every top-level test)
    * - 7
      - 1-beat slots all started in the even bank, so the drain could not
        alternate banks
@@ -90,13 +91,13 @@ Findings
        unmapped neighbour that answers DECERR
      - Minor
      - The last burst is trimmed to the beats holding needed entries
-     - ``test-walker`` (read sequence); top-level DECERR neighbour test
+     - ``test-walker`` (read sequence), ``top-table-end``
    * - 11
      - A page-list write error arrived during pass 2 but did not stop the
        output write
      - Minor
      - The error closes the job like a read error
-     - ``test-walker`` (page-list error)
+     - ``test-walker`` (page-list error), ``top-write-errors``
    * - 12
      - The credit rule overstated what consumers can take: the array has no
        input buffer and stalls the head of the stream
@@ -104,7 +105,7 @@ Findings
      - Slots are reserved at issue, and a consumer stalls the head only on
        work that depends on earlier slots or the write path; the stalls are
        listed
-     - Read-stream model (``make model``)
+     - ``make model`` (read stream)
    * - 13
      - Appends could not pipeline under the job-order rule, because each
        append's data reads wait for its block-table beat
@@ -112,7 +113,8 @@ Findings
      - The next append's block-table read is issued once the previous
        append's data reads are out; the rate is one append per block-table
        round trip
-     - ``test-walker`` (append spacing)
+     - ``test-walker`` and ``top-append-spacing`` (about 334 cycles
+       between appends at 300-cycle latency)
    * - R2-1
      - L = 16 with the page list and a page-list B delayed by 1,000 cycles:
        the output was written before the B returned SLVERR
@@ -120,14 +122,14 @@ Findings
      - The walker issues the end marker only after every page-list B has
        returned, and the marker carries the page-list error, so the output
        unit never writes after one
-     - ``test-walker`` (late page-list B)
+     - ``test-walker`` (late page-list B), ``top-review-late-list``
    * - R2-2
      - A failed slot-0 append is retried alone after slot 1 succeeded, and
        the retry erases key 1 from the summary
      - Serious
      - The interface specification requires software to reissue every
        append of the page from the failed slot upwards, in slot order
-     - Top-level append retry test
+     - ``top-review-retry``
    * - R2-3
      - The fate of jobs in flight was undefined when the block halts on a
        fatal error
@@ -136,7 +138,8 @@ Findings
        write their records, prefetched descriptors are dropped and
        ``DESC_HEAD`` names the first one not taken; the fatal interrupt is
        raised once no job is left
-     - ``test-frontend`` (fatal paths and resume)
+     - ``test-frontend`` (fatal paths and resume), ``top-fatal-halt``,
+       ``top-review-fatal-drain``
 
 Checked and held
 ----------------
