@@ -39,7 +39,11 @@ def run_row(row, work):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone"
+        # Edits above the line move it; it is the same line while its text is unique.
+        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 
