@@ -1,0 +1,45 @@
+# One clock at 400 MHz, times in picoseconds.
+
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT GROUPS
+set reset_port [get_ports rst_n]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
+set data_outputs [all_outputs]
+
+# PORT BUDGETS
+# At the top the AXI and APB neighbours take 1,000 ps of the cycle on each
+# side. A unit run sets unit_ports, because a unit's inputs come from another
+# unit's flops and its outputs must leave a flop of its own. Inputs then arrive
+# after about a clock-to-output delay, and an output keeps 1,000 ps, enough for
+# a flop and port buffers but not for logic.
+if {[info exists unit_ports] && $unit_ports} {
+  set input_max 250
+  set output_max 1500
+} else {
+  set input_max 1000
+  set output_max 1000
+}
+set input_min 20
+set output_min 20
+
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max $data_outputs
+set_output_delay -clock clk -min $output_min $data_outputs
+
+# The reset port gets the same budget, but its only readers are the
+# asynchronous pins of the synchronizer, so no path from it is timed.
+set_input_delay -clock clk -max $input_max $reset_port
+set_input_delay -clock clk -min $input_min $reset_port
+set_false_path -from $reset_port
+
+# Recovery and removal into the asynchronous resets are left to layout, because
+# before placement the synchronized reset is one unbuffered net to every flop.
+if {![info exists reset_tree_built] || !$reset_tree_built} {
+  set_false_path -to [all_registers -async_pins]
+}
+
+set_load 2 $data_outputs
