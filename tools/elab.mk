@@ -1,0 +1,26 @@
+# The SRAM macros are read as port-only boxes, and the clock gate holds the one
+# intended latch. The run record is checked as well as the exit code, so a run
+# that ends early without a verdict cannot pass.
+ELAB_BOXES := syn/blackbox/fakeram7_256x256.v syn/blackbox/fakeram7_128x64.v
+ELAB_RECORD := $(BUILD)/elab/shr_attn.json
+
+.PHONY: elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(ELAB_RECORD)
+	$(ELAB) --run-record $(ELAB_RECORD) lint --top shr_attn $(ELAB_FLAGS) \
+	  $(addprefix --ours ,$(ELAB_BOXES)) -f $(RTL_F)
+	@grep -q '"end": "pass"' $(ELAB_RECORD) || { echo "elaboration check gave no pass" >&2; exit 1; }
+
+# Each unit alone, as its owner lands it.
+ELAB_UNITS := frontend walker axi mul_array topk softmax output
+
+.PHONY: elab-units
+elab-units: $(addprefix elab-unit-,$(ELAB_UNITS))
+
+elab-unit-%:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/shr_$*.json
+	$(ELAB) --run-record $(BUILD)/elab/shr_$*.json lint --top shr_$* $(ELAB_FLAGS) \
+	  $(addprefix --ours ,$(ELAB_BOXES)) -f rtl/common/common.f -f rtl/$*/$*.f
+	@grep -q '"end": "pass"' $(BUILD)/elab/shr_$*.json || { echo "elaboration check of shr_$* gave no pass" >&2; exit 1; }

@@ -1,0 +1,76 @@
+# SYNTHESIS
+# Slow corner of ASAP7, RVT cells, with the two SRAM macros' own libraries last.
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+  $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS ?= 8
+SYNTH_SDC := syn/shr_attn.sdc
+SYNTH_INPUTS := $(RTL_F) $(wildcard rtl/*/*.f rtl/*/*.sv) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
+
+SYNTH_UNITS := frontend walker axi mul_array topk softmax output
+SYNTH_GROUPS := $(addprefix u_,$(SYNTH_UNITS))
+SYNTH_CELLS := fp32_add fp32_mul lane_mul fifo
+
+# synth_run: top, file lists, result folder, unit_ports, units kept whole
+define synth_run
+	@mkdir -p $(3)
+	@rm -f $(3)/run.json $(3)/summary.txt
+	$(SYNTH) --run-record $(3)/run.json tools/synth.tcl top=$(1) files="$(2)" \
+	  sdc=$(SYNTH_SDC) out=$(3) libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
+	  threads=$(SYNTH_THREADS) unit_ports=$(4) groups="$(addprefix u_,$(5))" \
+	  keep="$(addprefix shr_,$(5))" > $(3)/synth.log 2>&1 \
+	  || { tail -30 $(3)/synth.log; exit 1; }
+endef
+
+# synth_gate: result folder, groups that must have a line
+# The gate is the estimated slack after layout, which counts wires, the clock
+# tree and the buffers that repair adds. The slack of the path reports is
+# printed beside it but not gated, because it times high-fanout nets before any
+# buffering and is negative on every build that meets the estimate narrowly.
+define synth_gate
+	@awk -v groups="$(2)" ' \
+	  BEGIN { split(groups, wanted, " "); bad = 0 } \
+	  { value[$$1] = $$2 } \
+	  $$1 == "unit" { unit[$$2] = 1; if ($$10 !~ /^-?[0-9.]+$$/) { print "no timed path ends in " $$2; bad = 1 } } \
+	  END { \
+	    n = split("design cells registers area worst_slack estimate_slack worst_start worst_end internal_slack", keys, " "); \
+	    for (i = 1; i <= n; i++) if (!(keys[i] in value)) { print "missing line: " keys[i]; bad = 1 } \
+	    for (g in wanted) if (!(wanted[g] in unit)) { print "missing unit: " wanted[g]; bad = 1 } \
+	    if (value["worst_slack"] !~ /^-?[0-9.]+$$/ || value["worst_slack"] + 0 >= 1e29) { print "design not timed"; bad = 1 } \
+	    if (value["estimate_slack"] !~ /^-?[0-9.]+$$/) { print "no layout estimate"; bad = 1 } \
+	    else if (value["estimate_slack"] + 0 < 0) { print "estimated setup slack after layout " value["estimate_slack"] " ps"; bad = 1 } \
+	    exit bad }' $(1)/summary.txt || { echo "synthesis gate failed: $(1)/summary.txt"; exit 1; }
+	@cat $(1)/summary.txt
+endef
+
+.PHONY: synth synth-units synth-cells
+.PRECIOUS: $(BUILD)/synth/unit_%/summary.txt $(BUILD)/synth/cell_%/summary.txt
+
+synth: $(BUILD)/synth/shr_attn/summary.txt
+	$(call synth_gate,$(BUILD)/synth/shr_attn,$(SYNTH_GROUPS))
+
+$(BUILD)/synth/shr_attn/summary.txt: $(SYNTH_INPUTS)
+	$(call synth_run,shr_attn,$(RTL_F),$(BUILD)/synth/shr_attn,0,$(SYNTH_UNITS))
+
+# Each unit and common cell alone, timed as a unit between other units' flops.
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+synth-cells: $(addprefix synth-cell-,$(SYNTH_CELLS))
+
+synth-unit-%: $(BUILD)/synth/unit_%/summary.txt
+	$(call synth_gate,$(BUILD)/synth/unit_$*,)
+
+synth-cell-%: $(BUILD)/synth/cell_%/summary.txt
+	$(call synth_gate,$(BUILD)/synth/cell_$*,)
+
+$(BUILD)/synth/unit_%/summary.txt: $(SYNTH_INPUTS)
+	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/unit_$*,1,)
+
+$(BUILD)/synth/cell_%/summary.txt: $(SYNTH_INPUTS)
+	$(call synth_run,shr_$*,rtl/common/common.f,$(BUILD)/synth/cell_$*,1,)

@@ -1,0 +1,181 @@
+# ARGUMENTS
+# Words of the form key=value. top, files, sdc, out and libs are needed, and
+# libs lists the macros' libraries last because the first sets the units.
+array set option {dont_use {} groups {} keep {} threads 1 unit_ports 0}
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
+    error "argument not of the form key=value: $word"
+  }
+  set option($key) $value
+}
+foreach key {top files sdc out libs} {
+  if {![info exists option($key)] || $option($key) eq ""} {
+    error "missing argument $key="
+  }
+}
+
+# SOURCES
+# File lists hold one path a line, comments and nested -f lists, with paths
+# counted from the folder the run starts in.
+proc read_file_list {list_file} {
+  set sources {}
+  set channel [open $list_file r]
+  set text [read $channel]
+  close $channel
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    set words [regexp -all -inline {\S+} $line]
+    if {[llength $words] == 0} continue
+    if {[lindex $words 0] eq "-f"} {
+      lappend sources {*}[read_file_list [lindex $words 1]]
+    } elseif {[llength $words] == 1 && ![string match -* [lindex $words 0]]} {
+      lappend sources [lindex $words 0]
+    } else {
+      error "$list_file: cannot read the line '$line'"
+    }
+  }
+  return $sources
+}
+
+set sources {}
+foreach list_file $option(files) {
+  lappend sources {*}[read_file_list $list_file]
+}
+file mkdir $option(out)
+
+# LIBRARIES AND DESIGN
+foreach library $option(libs) {
+  read_liberty $library
+}
+if {[llength $option(dont_use)] > 0} {
+  set_dont_use $option(dont_use)
+}
+
+read_rtl -top $option(top) {*}$sources
+if {[llength $option(keep)] > 0} {
+  set_keep_hierarchy {*}$option(keep)
+}
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+set_thread_count $option(threads)
+
+# The constraints read unit_ports as a global variable.
+set unit_ports $option(unit_ports)
+read_sdc $option(sdc)
+
+synthesize
+
+# TOOL REPORTS
+set out $option(out)
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_design_area > $out/area.rpt
+report_memories > $out/memories.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_check_types > $out/check_types.rpt
+report_checks -path_count 20 -format end > $out/endpoints.rpt
+report_checks -path_count 5 > $out/paths.rpt
+report_checks -from [all_registers] -to [all_registers -data_pins] -path_count 5 > $out/internal.rpt
+write_netlist $out/$option(top).v
+
+# SUMMARY
+# One line a figure, for the timing gate and the tables of the README.
+proc is_register {cell_name} {
+  return [regexp {^(DFF|DHL|DLL|ICG|SDF)} $cell_name]
+}
+
+proc worst_path {report_file} {
+  set channel [open $report_file r]
+  set text [read $channel]
+  close $channel
+  set slack none
+  set start none
+  set end none
+  regexp -line {^Endpoint (\S+), slack (\S+)} $text -> end slack
+  regexp -line {^Startpoint ([^,\s]+)} $text -> start
+  return [list $slack $start $end]
+}
+
+set summary [open $out/summary.txt w]
+set all_cells [get_cells *]
+set register_count 0
+set total_area 0.0
+array set macro_count {}
+
+# A kept unit's cells are named after its instance, with a slash or a dot.
+foreach group $option(groups) {
+  set group_cells($group) 0
+  set group_area($group) 0.0
+  set group_registers($group) {}
+}
+
+foreach cell $all_cells {
+  set cell_name [get_property $cell ref_name]
+  set area [get_property $cell area]
+  set register [is_register $cell_name]
+  set total_area [expr {$total_area + $area}]
+  if {$register} {
+    incr register_count
+  }
+  if {[get_property $cell is_macro]} {
+    if {![info exists macro_count($cell_name)]} {
+      set macro_count($cell_name) 0
+    }
+    incr macro_count($cell_name)
+  }
+  if {[regexp {^([^./]+)[./]} [get_full_name $cell] -> prefix] && [info exists group_cells($prefix)]} {
+    incr group_cells($prefix)
+    set group_area($prefix) [expr {$group_area($prefix) + $area}]
+    if {$register} {
+      lappend group_registers($prefix) $cell
+    }
+  }
+}
+set worst [worst_path $out/paths.rpt]
+set internal [worst_path $out/internal.rpt]
+
+# The estimate adds the clock tree and port buffers that report_checks leaves out.
+set estimate_slack none
+set channel [open $out/estimate.rpt r]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^Path from .*, slack (\S+)$} $line -> slack]} {
+    if {$estimate_slack eq "none" || $slack < $estimate_slack} {
+      set estimate_slack $slack
+    }
+  }
+}
+close $channel
+
+puts $summary "design $option(top)"
+puts $summary "cells [llength $all_cells]"
+puts $summary "registers $register_count"
+puts $summary "area [format %.1f $total_area]"
+foreach cell_name [lsort [array names macro_count]] {
+  puts $summary "macro $cell_name $macro_count($cell_name)"
+}
+puts $summary "worst_slack [format %.1f [worst_slack]]"
+puts $summary "total_negative_slack [format %.1f [total_negative_slack]]"
+puts $summary "estimate_slack $estimate_slack"
+puts $summary "worst_start [lindex $worst 1]"
+puts $summary "worst_end [lindex $worst 2]"
+puts $summary "internal_slack [lindex $internal 0]"
+puts $summary "internal_start [lindex $internal 1]"
+puts $summary "internal_end [lindex $internal 2]"
+
+# UNITS
+# Paths are grouped by the unit of their end point.
+foreach group $option(groups) {
+  set report_file $out/unit_$group.rpt
+  if {[llength $group_registers($group)] > 0} {
+    report_checks -to $group_registers($group) -path_count 3 > $report_file
+  } else {
+    set channel [open $report_file w]
+    puts $channel "no registers in $group"
+    close $channel
+  }
+  set path [worst_path $report_file]
+  puts $summary [format "unit %s cells %d registers %d area %.1f slack %s start %s end %s" \
+      $group $group_cells($group) [llength $group_registers($group)] $group_area($group) {*}$path]
+}
+close $summary
