@@ -5,6 +5,8 @@ SEED ?= 1
 
 include tools/tools.mk
 
+.DEFAULT_GOAL := all
+
 RTL_F := rtl/shr_attn.f
 MACROS_F := rtl/macros/macros.f
 
@@ -26,6 +28,8 @@ lint:
 
 clean:
 	rm -rf $(BUILD)
+
+include tools/elab.mk tools/synth.mk
 
 # MODEL CHECKING (outside CI)
 MODELS := read_stream append_hazard
