@@ -193,6 +193,13 @@ enables up because the job stays in the table until its B response and the
 posted descriptor holds them after that. ``STATUS.ASLEEP`` reads 1 when all
 enables are low.
 
+The enables are the one unit output that does not come straight from a flop.
+They are ORed with the synchronized reset, so that the gated units are clocked
+and reset while the block is in reset even from a start state in which the
+reset never falls. Both terms come from flops on the same clock and change
+just after its rising edge, and the clock gate's latch samples the enable only
+while the clock is low, so the OR cannot glitch a gated clock.
+
 Reset values
 ------------
 
