@@ -26,8 +26,9 @@ four pages are in the unit at once:
 
 * **Scale.** Every accepted token starts one three-stage multiplier per active
   head (s = logit × C). Masked tokens, inactive heads and end markers load no
-  operands. The products are written into the logit buffer that the page
-  fills, and one cycle later the page maximum is updated.
+  operands. The multiplier rounds after its last flop, so each product is
+  registered once more before it is written into the logit buffer that the
+  page fills. The page maximum is updated one cycle after the write.
 * **Page maximum.** We take clamp(ceil(s)) of every unmasked s that is not NaN
   and keep the largest per head, starting at −512. Ceiling and clamp are
   monotonic, so this equals clamp(ceil(M)) and the running compare is 10 bits
@@ -36,8 +37,9 @@ four pages are in the unit at once:
   One setup cycle forms m_new = max(m_old, page maximum), the shift
   d = m_new − m_old (saturated at 255) and −m_new in FP32. Then one token a
   cycle goes to four lanes, one per head. Each lane is an FP32 adder (s − m_new,
-  two stages) followed by exp2 (ten stages). The logit buffer is released with
-  the last token's read.
+  three stages), a register and exp2 (ten stages). The register is needed
+  because the adder rounds after its last flop and exp2 shifts its input
+  before its first. The logit buffer is released with the last token's read.
 * **Staging and output.** Results land in the staging buffer. When the page is
   complete and the output register is free, the page moves to the output
   register, which drives ``softmax_mul_prob`` and its valid.
@@ -113,8 +115,8 @@ Timing of a page
 ----------------
 
 With the last token of a page accepted in cycle t, the page's maximum is known
-at t + 4, setup is at t + 6, tokens issue from t + 7 to t + 22, the last
-probability lands at t + 34 and the page is offered at t + 36 when the output
+at t + 5, setup is at t + 7, tokens issue from t + 8 to t + 23, the last
+probability lands at t + 37 and the page is offered at t + 39 when the output
 register is free. The output register is handed to the next page two cycles
 after the array takes it, which V of a job's last page sees as a short wait
 after V of the page before. The running sums then take 69 cycles from one page's start
@@ -134,7 +136,7 @@ Measured figures
      - Measured by
    * - Last logit of a page to its probabilities, H = 4, one token every four
        cycles
-     - 36 cycles (budget 64)
+     - 39 cycles (budget 64)
      - ``make test-softmax-unit``
    * - Cycles V of a page waits for its probabilities in stream order, H = 4
      - 0 on inner pages, 3 on a job's last page

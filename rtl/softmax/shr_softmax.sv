@@ -23,7 +23,7 @@ module shr_softmax
   localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned ADD_LATENCY = 3;
   localparam int unsigned EXP2_LATENCY = 10;
-  localparam int unsigned PROB_LATENCY = ADD_LATENCY + EXP2_LATENCY;
+  localparam int unsigned PROB_LATENCY = ADD_LATENCY + 1 + EXP2_LATENCY;  // offset sum registered
   localparam int unsigned TOKEN_W = $clog2(TOKENS);
   localparam int unsigned HEAD_W = $clog2(HEADS);
   localparam int unsigned SLOT_COUNT_W = TOKEN_W + HEAD_W;  // one sum slot per token and head
@@ -114,15 +114,17 @@ module shr_softmax
   end
 
   // SCALE
-  logic        [MUL_LATENCY:1] token_valid;
-  token_info_t [MUL_LATENCY:1] token_info;
-  logic        [    HEADS-1:0] scale_valid;
-  fp32_t       [    HEADS-1:0] scale_product;
+  localparam int unsigned SCALE_LATENCY = MUL_LATENCY + 1;  // the product is registered once more
+
+  logic        [SCALE_LATENCY:1] token_valid;
+  token_info_t [SCALE_LATENCY:1] token_info;
+  logic        [      HEADS-1:0] scale_valid;
+  fp32_t       [      HEADS-1:0] scale_product;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) token_valid <= '0;
     else if (input_accept || token_valid != '0)
-      token_valid <= {token_valid[MUL_LATENCY-1:1], input_accept};
+      token_valid <= {token_valid[SCALE_LATENCY-1:1], input_accept};
   end
 
   always_ff @(posedge clk) begin
@@ -139,7 +141,7 @@ module shr_softmax
           buffer: input_buffer
       };
     end
-    for (int stage = 2; stage <= MUL_LATENCY; stage++) begin
+    for (int stage = 2; stage <= SCALE_LATENCY; stage++) begin
       if (token_valid[stage-1]) token_info[stage] <= token_info[stage-1];
     end
   end
@@ -170,14 +172,31 @@ module shr_softmax
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
+  // SCALED PRODUCT
+  // The multiplier rounds after its last flop, so the product is registered here before the
+  // ceiling and the buffer write.
+  logic  [HEADS-1:0] scaled_valid;
+  fp32_t [HEADS-1:0] scaled_product;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scaled_valid <= '0;
+    else if (scale_valid != '0 || scaled_valid != '0) scaled_valid <= scale_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int head = 0; head < HEADS; head++) begin
+      if (scale_valid[head]) scaled_product[head] <= scale_product[head];
+    end
+  end
+
   // LOGIT BUFFERS
   fp32_t [BUFFERS-1:0][TOKENS-1:0][HEADS-1:0] logit_buffer;
 
   always_ff @(posedge clk) begin
     for (int head = 0; head < HEADS; head++) begin
-      if (scale_valid[head]) begin
-        logit_buffer[token_info[MUL_LATENCY].buffer][token_info[MUL_LATENCY].token][head] <=
-            scale_product[head];
+      if (scaled_valid[head]) begin
+        logit_buffer[token_info[SCALE_LATENCY].buffer][token_info[SCALE_LATENCY].token][head] <=
+            scaled_product[head];
       end
     end
   end
@@ -197,15 +216,15 @@ module shr_softmax
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) close_valid <= 1'b0;
-    else if (token_valid[MUL_LATENCY] || close_valid) close_valid <= token_valid[MUL_LATENCY];
+    else if (token_valid[SCALE_LATENCY] || close_valid) close_valid <= token_valid[SCALE_LATENCY];
   end
 
   always_ff @(posedge clk) begin
-    if (token_valid[MUL_LATENCY]) begin
-      close_info <= token_info[MUL_LATENCY];
+    if (token_valid[SCALE_LATENCY]) begin
+      close_info <= token_info[SCALE_LATENCY];
       for (int head = 0; head < HEADS; head++) begin
-        close_candidate[head] <= scale_valid[head] && !fp32_is_nan(scale_product[head]);
-        close_ceiling[head]   <= fp32_ceil_clamp(scale_product[head]);
+        close_candidate[head] <= scaled_valid[head] && !fp32_is_nan(scaled_product[head]);
+        close_ceiling[head]   <= fp32_ceil_clamp(scaled_product[head]);
       end
     end
   end
@@ -367,10 +386,25 @@ module shr_softmax
   end
 
   // EXP2 LANES
+  // The adder rounds after its last flop and exp2 shifts before its first, so the offset sum
+  // is registered between them.
   logic  [HEADS-1:0] lane_sum_valid;
   fp32_t [HEADS-1:0] lane_sum;
+  logic  [HEADS-1:0] lane_x_valid;
+  fp32_t [HEADS-1:0] lane_x;
   logic  [HEADS-1:0] lane_exp_valid;
   fp32_t [HEADS-1:0] lane_exp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_x_valid <= '0;
+    else if (lane_sum_valid != '0 || lane_x_valid != '0) lane_x_valid <= lane_sum_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int head = 0; head < HEADS; head++) begin
+      if (lane_sum_valid[head]) lane_x[head] <= lane_sum[head];
+    end
+  end
 
   for (genvar head = 0; head < HEADS; head++) begin : g_lane
     shr_fp32_add u_offset (
@@ -386,8 +420,8 @@ module shr_softmax
     shr_softmax_exp2 u_exp2 (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (lane_sum_valid[head]),
-        .in_x      (lane_sum[head]),
+        .in_valid  (lane_x_valid[head]),
+        .in_x      (lane_x[head]),
         .out_valid (lane_exp_valid[head]),
         .out_result(lane_exp[head])
     );
