@@ -9,6 +9,38 @@ append key and summary, and the append end marker. The walker never holds the
 stream except in the append merge, and it issues a read only when it has room
 for all of that read's data.
 
+Structure
+---------
+
+The top module, ``shr_walker``, holds the job state machine, the routing of
+stream beats and selector items, the pass-2 page producer with its K and V
+order, the append frame and the pass windows. The rest is placed in
+submodules, which take the state as decoded enables from the top module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contains
+   * - ``shr_walker_issue``
+     - Read scheduler and the request register behind ``walker_axi_rd_req``
+   * - ``shr_walker_pass1``
+     - Pass-1 block-table group reads, the eight-beat buffer and the page
+       fetch into the address pipeline
+   * - ``shr_walker_frame_addr``
+     - Frame address pipeline and its fault check
+   * - ``shr_walker_frame_queue``
+     - Pass-2 frame queue
+   * - ``shr_walker_hazard``
+     - Hazard table and its two lookups, for pass-1 and append summaries
+   * - ``shr_walker_page_list``
+     - Selected-page list and its B responses
+   * - ``shr_walker_merge``
+     - Append merge, summary write and done reports
+   * - ``shr_walker_skid``
+     - Two-entry buffers on the stream and selector inputs
+
 Issue scheduler
 ---------------
 
@@ -39,6 +71,12 @@ empty or being taken. The states follow the job's read order:
 Inside pass 1 a block-table group goes before a summary read, and inside
 pass 2 a block-table beat goes before a K or V burst. A job takes three
 cycles of dispatch and set-up before its first read.
+
+Each candidate read forms its address with an adder of its own, and the
+state only drives the final select. We keep the adders apart on purpose,
+because a single adder behind a state-driven operand select puts the state
+decode in front of the 40-bit carry chain, which is then the walker's
+longest path.
 
 Frame addresses come from one shared pipeline of three stages. The first
 stage registers the frame number, the second forms 17 × frame in 512-byte

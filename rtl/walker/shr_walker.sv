@@ -51,14 +51,10 @@ module shr_walker
   localparam int unsigned SLOT_BITS = $clog2(FRAME_SLOTS);
   localparam int unsigned PTR_BITS = SLOT_BITS + 1;
   localparam int unsigned FRAME_HI_BITS = ADDR_W - 9;  // frame addresses in 512-byte units
-  localparam int unsigned BT_BEATS = 8;  // pass-1 block table, two groups of four beats
   localparam int unsigned BT_GROUP_BITS = PAGE_W - 6;
   localparam int unsigned BT_BEAT_BITS = PAGE_W - 4;
   localparam int unsigned ENTRY_BITS = 32;
   localparam int unsigned FRAME_UNITS = FRAME_BYTES / 512;
-  localparam int unsigned V_UNITS = V_OFFSET / 512;
-  localparam int unsigned SUMMARY_UNITS = SUMMARY_OFFSET / 512;
-  localparam int unsigned QUERY_BEATS = ROW_BYTES / BEAT_BYTES;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -81,22 +77,6 @@ module shr_walker
     PROD_TAIL,
     PROD_DONE
   } prod_e;
-
-  function automatic rd_req_t make_req(input addr_t addr, input len_t len, input class_e cls,
-                                       input job_t job, input page_t page, input logic [2:0] part,
-                                       input logic [4:0] tokens, input logic last);
-    rd_req_t req;
-    req.addr = addr;
-    req.len = len;
-    req.tag.job = job;
-    req.tag.cls = cls;
-    req.tag.page = page;
-    req.tag.part = part;
-    req.tag.tokens = tokens;
-    req.tag.last = last;
-    req.status = STATUS_OK;
-    return req;
-  endfunction
 
   function automatic logic [ENTRY_BITS-1:0] entry_of(input data_t data, input logic [3:0] index);
     return data[index*ENTRY_BITS+:ENTRY_BITS];
@@ -124,13 +104,10 @@ module shr_walker
 
   // READ ISSUE
   logic issue_free;
-  logic issue_load;
-  rd_req_t issue_req;
   logic rd_take;
   logic query_issue;
   logic p1_bt_issue;
   logic p1_sum_issue;
-  logic p2_bt_issue;
   logic kv_issue;
   logic app_bt_issue;
   logic app_key_issue;
@@ -154,18 +131,16 @@ module shr_walker
   logic [2:0] query_head_q;
 
   // PASS 1
-  logic [BT_BEATS-1:0][DATA_W-1:0] bt_buf;
-  logic [BT_BEATS-1:0] bt_beat_valid_q;
-  logic [BT_GROUP_BITS:0] p1_group_q;
-  logic p1_group_done_q;
   logic p1_group_ok;
+  logic [BT_GROUP_BITS:0] p1_group_q;
   logic [BT_BEAT_BITS-1:0] p1_beats_left;
   page_t p1_fetch_page_q;
-  logic p1_fetch_done_q;
   logic p1_fetch;
+  logic [31:0] p1_fetch_frame;
   logic p1_bt_write;
   logic [2:0] p1_bt_write_beat;
   logic p1_sum_ready;
+  logic p1_sum_last;
 
   // PASS 2 PRODUCER
   prod_e prod_q;
@@ -221,10 +196,11 @@ module shr_walker
   logic [FRAME_HI_BITS-1:0] app_frame_hi_q;
 
   // HAZARD TABLE
-  logic [JOBS-1:0] hazard_valid_q;
   logic [JOBS-1:0][FRAME_HI_BITS-1:0] hazard_frame_hi_q;
   logic hazard_clear_valid;
   job_t hazard_clear_job;
+  logic p1_sum_hazard;
+  logic app_sum_hazard;
 
   // PAGE LIST
   logic list_start;
@@ -236,17 +212,6 @@ module shr_walker
   assign is_append = params_q.opcode == OP_APPEND;
   assign issuing = state_q inside {ST_QUERY, ST_PASS1, ST_PASS2, ST_APP_BT, ST_APP_FRAME,
                                    ST_APP_KEY, ST_APP_SUM};
-
-  function automatic logic hazard_match(input logic [JOBS-1:0] valid,
-                                        input logic [JOBS-1:0][FRAME_HI_BITS-1:0] frames,
-                                        input job_t own, input logic [FRAME_HI_BITS-1:0] frame);
-    logic match;
-    match = 1'b0;
-    for (int entry = 0; entry < JOBS; entry++) begin
-      if (valid[entry] && job_t'(entry) != own && frames[entry] == frame) match = 1'b1;
-    end
-    return match;
-  endfunction
 
   // INPUT BUFFERS
   localparam int unsigned STREAM_BITS = $bits(stream_t);
@@ -316,190 +281,67 @@ module shr_walker
       list_failed);
 
   // ISSUE SELECT
-  assign issue_free = !walker_axi_rd_valid || axi_walker_rd_ready;
   assign rd_take = walker_axi_rd_valid && axi_walker_rd_ready;
 
-  assign p1_group_ok = !p1_group_done_q &&
-      p1_group_q <= {1'b0, p1_fetch_page_q[PAGE_W-1:6]} + (BT_GROUP_BITS + 1)'(1);
-  assign p1_beats_left = bt_last_beat_q - {p1_group_q[BT_GROUP_BITS-1:0], 2'b00};
-  assign p1_sum_ready = addr_out_valid && !addr_out_fault && !hazard_match(
-      hazard_valid_q, hazard_frame_hi_q, job_q, addr_out_frame_hi
-  );
+  assign p1_sum_ready = addr_out_valid && !addr_out_fault && !p1_sum_hazard;
+  assign p1_sum_last = addr_out_tag == last_scored_q;
 
   assign value_turn = fq_key_lead == PTR_BITS'(2) || (key_all_q && fq_key_lead != '0);
   assign key_ok = fq_key_valid && !key_all_q && !(kv_part_q == 3'd0 && fq_key_fault);
 
-  always_comb begin
-    issue_load = 1'b0;
-    issue_req = make_req('0, '0, CLASS_DESC, job_q, '0, '0, '0, 1'b0);
-    query_issue = 1'b0;
-    p1_bt_issue = 1'b0;
-    p1_sum_issue = 1'b0;
-    p2_bt_issue = 1'b0;
-    kv_issue = 1'b0;
-    app_bt_issue = 1'b0;
-    app_key_issue = 1'b0;
-    app_sum_issue = 1'b0;
-    end_issue = 1'b0;
-    if (issue_free && !abort_q) begin
-      unique case (state_q)
-        ST_QUERY: begin
-          query_issue = 1'b1;
-          issue_req = make_req(
-            params_q.query + addr_t'({query_head_q, 8'd0}),
-            len_t'(QUERY_BEATS - 1),
-            CLASS_QUERY,
-            job_q,
-            page_t'(query_head_q),
-            query_head_q,
-            5'd0,
-            1'b0
-          );
-        end
-        ST_PASS1: begin
-          if (p1_group_ok) begin
-            p1_bt_issue = 1'b1;
-            issue_req = make_req(
-              params_q.block_table + addr_t'({p1_group_q, 8'd0}),
-              p1_beats_left >= BT_BEAT_BITS'(3) ? 3'd3 : p1_beats_left[2:0],
-              CLASS_BT_PASS1,
-              job_q,
-              {
-                p1_group_q[BT_GROUP_BITS-1:0], 6'd0
-              },
-              p1_group_q[2:0],
-              5'd0,
-              1'b0
-            );
-          end else if (p1_sum_ready) begin
-            p1_sum_issue = 1'b1;
-            issue_req = make_req(
-              {
-                addr_out_frame_hi + FRAME_HI_BITS'(SUMMARY_UNITS), 9'd0
-              },
-              len_t'(SUMMARY_BEATS - 1),
-              CLASS_SUMMARY,
-              job_q,
-              addr_out_tag,
-              3'd0,
-              5'(TOKENS),
-              addr_out_tag == last_scored_q
-            );
-          end
-        end
-        ST_PASS2: begin
-          if (produce && cand_new_line) begin
-            p2_bt_issue = 1'b1;
-            issue_req = make_req(
-              params_q.block_table + addr_t'({cand_page[PAGE_W-1:4], 6'd0}),
-              len_t'(0),
-              CLASS_BT_PASS2,
-              job_q,
-              cand_page,
-              3'd0,
-              5'd0,
-              1'b0
-            );
-          end else if (value_turn) begin
-            kv_issue = 1'b1;
-            issue_req = make_req(
-              {
-                fq_value_frame_hi + FRAME_HI_BITS'(V_UNITS) + FRAME_HI_BITS'(kv_part_q), 9'd0
-              },
-              len_t'(BURST_MAX - 1),
-              CLASS_VALUE,
-              job_q,
-              fq_value_page,
-              kv_part_q,
-              fq_value_tokens,
-              fq_value_last && kv_part_q == 3'd7
-            );
-          end else if (key_ok) begin
-            kv_issue = 1'b1;
-            issue_req = make_req(
-              {
-                fq_key_frame_hi + FRAME_HI_BITS'(kv_part_q), 9'd0
-              },
-              len_t'(BURST_MAX - 1),
-              CLASS_KEY,
-              job_q,
-              fq_key_page,
-              kv_part_q,
-              fq_key_tokens,
-              1'b0
-            );
-          end
-        end
-        ST_APP_BT: begin
-          app_bt_issue = 1'b1;
-          issue_req = make_req(
-            params_q.block_table + addr_t'({params_q.append_page[PAGE_W-1:4], 6'd0}),
-            len_t'(0),
-            CLASS_BT_APPEND,
-            job_q,
-            params_q.append_page,
-            3'd0,
-            5'd0,
-            1'b0
-          );
-        end
-        ST_APP_KEY: begin
-          app_key_issue = 1'b1;
-          issue_req = make_req(
-            {app_frame_hi_q, 9'd0} + addr_t'({params_q.append_slot, 8'd0}),
-            len_t'(QUERY_BEATS - 1),
-            CLASS_APPEND_KEY,
-            job_q,
-            params_q.append_page,
-            3'd0,
-            5'd0,
-            1'b0
-          );
-        end
-        ST_APP_SUM: begin
-          if (!hazard_match(hazard_valid_q, hazard_frame_hi_q, job_q, app_frame_hi_q)) begin
-            app_sum_issue = 1'b1;
-            issue_req = make_req(
-              {
-                app_frame_hi_q + FRAME_HI_BITS'(SUMMARY_UNITS), 9'd0
-              },
-              len_t'(SUMMARY_BEATS - 1),
-              CLASS_APPEND_SUMMARY,
-              job_q,
-              params_q.append_page,
-              3'd0,
-              5'd0,
-              1'b0
-            );
-          end
-        end
-        default: ;
-      endcase
-    end
-    if (issue_free && state_q == ST_END) begin
-      end_issue = 1'b1;
-      issue_req = make_req('0, '0, is_append ? CLASS_END_APPEND : CLASS_END_ATTEND, job_q, '0, '0,
-                           '0, 1'b0);
-      issue_req.status = status_q;
-    end
-    issue_load = query_issue || p1_bt_issue || p1_sum_issue || p2_bt_issue || kv_issue ||
-        app_bt_issue || app_key_issue || app_sum_issue || end_issue;
-  end
-
-  // READ REQUEST REGISTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walker_axi_rd_valid <= 1'b0;
-    end else if (issue_load) begin
-      walker_axi_rd_valid <= 1'b1;
-    end else if (axi_walker_rd_ready) begin
-      walker_axi_rd_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_load) walker_axi_rd_req <= issue_req;
-  end
+  shr_walker_issue u_issue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job                (job_q),
+      .stop               (abort_q),
+      .status             (status_q),
+      .is_append          (is_append),
+      .query_base         (params_q.query),
+      .block_table        (params_q.block_table),
+      .append_page        (params_q.append_page),
+      .append_slot        (params_q.append_slot),
+      .query_turn         (state_q == ST_QUERY),
+      .pass1_turn         (state_q == ST_PASS1),
+      .pass2_turn         (state_q == ST_PASS2),
+      .append_line_turn   (state_q == ST_APP_BT),
+      .append_key_turn    (state_q == ST_APP_KEY),
+      .append_summary_turn(state_q == ST_APP_SUM),
+      .end_turn           (state_q == ST_END),
+      .query_head         (query_head_q),
+      .group_ok           (p1_group_ok),
+      .group              (p1_group_q),
+      .group_beats_left   (p1_beats_left),
+      .summary_ready      (p1_sum_ready),
+      .summary_frame_hi   (addr_out_frame_hi),
+      .summary_page       (addr_out_tag),
+      .summary_last       (p1_sum_last),
+      .line_ready         (produce && cand_new_line),
+      .line_page          (cand_page),
+      .value_turn         (value_turn),
+      .key_ok             (key_ok),
+      .part               (kv_part_q),
+      .key_frame_hi       (fq_key_frame_hi),
+      .key_page           (fq_key_page),
+      .key_tokens         (fq_key_tokens),
+      .value_frame_hi     (fq_value_frame_hi),
+      .value_page         (fq_value_page),
+      .value_tokens       (fq_value_tokens),
+      .value_last         (fq_value_last),
+      .append_frame_hi    (app_frame_hi_q),
+      .append_hazard      (app_sum_hazard),
+      .issue_free         (issue_free),
+      .query_issue        (query_issue),
+      .p1_bt_issue        (p1_bt_issue),
+      .p1_sum_issue       (p1_sum_issue),
+      .kv_issue           (kv_issue),
+      .app_bt_issue       (app_bt_issue),
+      .app_key_issue      (app_key_issue),
+      .app_sum_issue      (app_sum_issue),
+      .end_issue          (end_issue),
+      .rd_valid           (walker_axi_rd_valid),
+      .rd_ready           (axi_walker_rd_ready),
+      .rd_req             (walker_axi_rd_req)
+  );
 
   // JOB SEQUENCE
   always_comb begin
@@ -563,50 +405,42 @@ module shr_walker
     end
   end
 
-  // QUERY AND PASS-1 COUNTERS
-  assign p1_fetch = state_q == ST_PASS1 && !abort_q && !p1_fetch_done_q &&
-      bt_beat_valid_q[p1_fetch_page_q[6:4]] && addr_in_ready;
-
+  // QUERY HEAD
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_head_q <= '0;
-      p1_group_q <= '0;
-      p1_group_done_q <= 1'b0;
-      p1_fetch_page_q <= '0;
-      p1_fetch_done_q <= 1'b0;
-      bt_beat_valid_q <= '0;
     end else if (state_q == ST_PREP) begin
       query_head_q <= '0;
-      p1_group_q <= '0;
-      p1_group_done_q <= 1'b0;
-      p1_fetch_page_q <= page_t'(1);
-      p1_fetch_done_q <= 1'b0;
-      bt_beat_valid_q <= '0;
-    end else begin
-      if (query_issue) query_head_q <= query_head_q + 3'd1;
-      if (p1_bt_issue) begin
-        p1_group_q <= p1_group_q + (BT_GROUP_BITS + 1)'(1);
-        if (p1_group_q[BT_GROUP_BITS-1:0] == bt_last_beat_q[BT_BEAT_BITS-1:2]) begin
-          p1_group_done_q <= 1'b1;
-        end
-      end
-      if (p1_fetch) begin
-        p1_fetch_page_q <= p1_fetch_page_q + page_t'(1);
-        if (p1_fetch_page_q == last_scored_q) p1_fetch_done_q <= 1'b1;
-        if (p1_fetch_page_q[3:0] == 4'd15) bt_beat_valid_q[p1_fetch_page_q[6:4]] <= 1'b0;
-      end
-      if (p1_bt_write) bt_beat_valid_q[p1_bt_write_beat] <= 1'b1;
+    end else if (query_issue) begin
+      query_head_q <= query_head_q + 3'd1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (p1_bt_write) bt_buf[p1_bt_write_beat] <= beat_head.data;
-  end
+  // PASS-1 BLOCK TABLE
+  shr_walker_pass1 u_pass1 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (state_q == ST_PREP),
+      .active          (state_q == ST_PASS1 && !abort_q),
+      .last_scored     (last_scored_q),
+      .last_beat       (bt_last_beat_q),
+      .group_ok        (p1_group_ok),
+      .group           (p1_group_q),
+      .group_beats_left(p1_beats_left),
+      .group_issue     (p1_bt_issue),
+      .beat_valid      (p1_bt_write),
+      .beat_index      (p1_bt_write_beat),
+      .beat_data       (beat_head.data),
+      .fetch_valid     (p1_fetch),
+      .fetch_ready     (addr_in_ready),
+      .fetch_frame     (p1_fetch_frame),
+      .fetch_page      (p1_fetch_page_q)
+  );
 
   // FRAME ADDRESS PIPELINE
   always_comb begin
     addr_in_valid = 1'b0;
-    addr_in_frame = entry_of(bt_buf[p1_fetch_page_q[6:4]], p1_fetch_page_q[3:0]);
+    addr_in_frame = p1_fetch_frame;
     addr_in_tag = p1_fetch_page_q;
     addr_out_ready = 1'b1;
     fq_conv_ready = 1'b0;
@@ -801,20 +635,20 @@ module shr_walker
   end
 
   // HAZARD TABLE
-  // One entry per job tag, made at the append's key read and cleared on its summary B or its
-  // failed end marker.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hazard_valid_q <= '0;
-    end else begin
-      if (hazard_clear_valid) hazard_valid_q[hazard_clear_job] <= 1'b0;
-      if (app_key_issue) hazard_valid_q[job_q] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (app_key_issue) hazard_frame_hi_q[job_q] <= app_frame_hi_q;
-  end
+  shr_walker_hazard u_hazard (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .own_job         (job_q),
+      .make_valid      (app_key_issue),
+      .make_frame_hi   (app_frame_hi_q),
+      .clear_valid     (hazard_clear_valid),
+      .clear_job       (hazard_clear_job),
+      .frame_hi        (hazard_frame_hi_q),
+      .summary_frame_hi(addr_out_frame_hi),
+      .summary_hit     (p1_sum_hazard),
+      .append_frame_hi (app_frame_hi_q),
+      .append_hit      (app_sum_hazard)
+  );
 
   // APPEND MERGE AND SUMMARY WRITE
   shr_walker_merge u_merge (

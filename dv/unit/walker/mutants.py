@@ -10,20 +10,17 @@ import sys
 
 RTL = 'rtl/walker'
 FILES = ['shr_walker_skid.sv', 'shr_walker_frame_addr.sv', 'shr_walker_frame_queue.sv',
-         'shr_walker_page_list.sv', 'shr_walker_merge.sv', 'shr_walker.sv']
+         'shr_walker_page_list.sv', 'shr_walker_merge.sv', 'shr_walker_pass1.sv',
+         'shr_walker_hazard.sv', 'shr_walker_issue.sv', 'shr_walker.sv']
 
 # name: (file, text in the design, text of the bug, what the bug breaks)
 MUTANTS = {
-    'hazard_append': ('shr_walker.sv',
-                      'if (!hazard_match(hazard_valid_q, hazard_frame_hi_q, job_q, app_frame_hi_q))',
-                      "if (1'b1)",
-                      'append summary read ignores the hazard table'),
-    'hazard_attend': ('shr_walker.sv',
-                      '!hazard_match(\n      hazard_valid_q, hazard_frame_hi_q, job_q, addr_out_frame_hi\n  );',
-                      "1'b1;",
+    'hazard_append': ('shr_walker_issue.sv', 'if (append_summary_turn && !append_hazard)',
+                      'if (append_summary_turn)', 'append summary read ignores the hazard table'),
+    'hazard_attend': ('shr_walker.sv', '!addr_out_fault && !p1_sum_hazard;', '!addr_out_fault;',
                       'pass-1 summary read ignores the hazard table'),
-    'no_trim': ('shr_walker.sv',
-                "p1_beats_left >= BT_BEAT_BITS'(3) ? 3'd3 : p1_beats_left[2:0]", "3'd3",
+    'no_trim': ('shr_walker_issue.sv',
+                "group_beats_left >= BT_BEAT_BITS'(3) ? 3'd3 : group_beats_left[2:0]", "3'd3",
                 'last pass-1 block-table burst not trimmed'),
     'no_list_wait': ('shr_walker.sv', 'ST_DRAIN: if (list_idle) state_next = ST_END;',
                      'ST_DRAIN: state_next = ST_END;',
