@@ -36,15 +36,22 @@ four cycles or more closes its loop through one adder.
        differ by one or less, which is exact, so that path counts leading
        zeros and skips the rounder.
    * - ``shr_lane_mul``
-     - 2
+     - 3
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
        rounded once to FP32. A BF16 coefficient given as ``{bf16, 16'h0}``
-       gives an exact product.
+       gives an exact product. Stage 1 multiplies and stage 2 rounds and
+       packs. Unlike the other cells, the product then leaves from an output
+       flop, because the multiply array compares lane products before its
+       own register.
    * - ``shr_fp32_mul``
      - 3
-     - FP32 × FP32. Stage 1 forms two 24 × 12 partial products, stage 2 adds
-       them, stage 3 rounds the exact product once to FP32 (``out_product``)
-       and once to BF16 (``out_product_bf16``).
+     - FP32 × FP32. Stage 1 reduces the 24 partial products to a sum and a
+       carry row in seven levels of 3:2 counters and adds their low 22 bits.
+       Stage 2 adds the high 26 bits, normalizes and forms a sticky bit for
+       each width. Stage 3 rounds the exact product once to FP32
+       (``out_product``) and once to BF16 (``out_product_bf16``). Synthesis
+       builds ripple-carry adders, so the 48-bit add is split across the two
+       stages.
 
 The adder had two stages at first. Synthesis of the whole design at the slow
 corner showed its alignment and add in one stage missing 2,500 ps by about

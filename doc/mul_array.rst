@@ -82,7 +82,9 @@ that rides with every partial steers it without any counter. A token or page
 cut short by an error beat leaves only stale hold registers, which the next
 even-indexed partial overwrites.
 
-The score is the maximum of the head bounds in two levels of ``fp32_max``.
+The level-c sums are held in a register for one cycle, because the adders
+give them unregistered. The score is then the maximum of the head bounds in
+two levels of ``fp32_max``.
 A head at or above H takes head 0's bound instead, which leaves the maximum
 over heads 0 to H − 1 unchanged because the maximum is associative,
 commutative and idempotent.
@@ -116,6 +118,11 @@ count of the results reserved and not yet taken. A beat that completes a
 result (summary beat 7, K group 3, every V beat) waits at the head until its
 count is below the queue's depth, or a result leaves in that same cycle.
 
+A reservation lasts from the beat to the cycle its result is taken. A queue
+therefore keeps up with a consumer that is always ready when its depth is at
+least the result's latency divided by the beats between results, rounded up.
+``shr_mul_pkg`` derives the depths from the lane and adder stages.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 12 70
@@ -125,15 +132,15 @@ count is below the queue's depth, or a result leaves in that same cycle.
      - Reason
    * - Score
      - 4
-     - One result per 8 beats over a latency of 25 cycles
+     - One result per 8 beats over a latency of 27 cycles
    * - Logit
-     - 6
-     - One result per 4 beats over a latency of 24 cycles
+     - 7
+     - One result per 4 beats over a latency of 25 cycles
    * - Product
-     - 3
-     - One result per beat over a latency of 3 cycles
+     - 4
+     - One result per beat over a latency of 4 cycles
 
-The product queue holds 3 × 4,143 bits in flops. Like the accumulators it is
+The product queue holds 4 × 4,143 bits in flops. Like the accumulators it is
 read 4 Kbit wide every cycle, which no one-port macro can do.
 
 A V beat is taken only while ``softmax_mul_prob_valid`` offers a page with the
@@ -173,11 +180,11 @@ at the port reaches the head one cycle later when the buffer is empty.
    * - Result
      - Cycles
    * - PV product of a V beat
-     - 3
+     - 4
    * - Logit, from the token's fourth K beat
-     - 17
+     - 25
    * - Score, from the page's eighth summary beat
-     - 18
+     - 27
    * - End marker, once the pipelines are empty
      - 1
 

@@ -74,15 +74,28 @@ operations walk from the root down, one level per stage:
 Levels 0 to 5 take one cycle each. Level 6 takes three, because its children
 sit in the level-7 RAM and need two reads, one per sibling. Level 7 writes its
 RAM and, at node 128, the leaf in the same cycle. An operation accepted in
-cycle A writes level L in cycle A + 1 + L for L ≤ 5, level 6 in A + 9 and level
-7 and the leaf in A + 10.
+cycle A steps through level L in cycle A + 1 + L for L ≤ 5, level 6 in A + 9
+and level 7 and the leaf in A + 10.
+
+Levels 0 to 5 write their entry one cycle after their step, from a register
+that holds the position and the entry. This keeps the two compares of a step
+off the enables of the level's flops. In synthesis of the whole
+design (``make synth``) that path missed 2,500 ps at level 5 by 73 ps. The
+operation register of each stage also loads on its valid alone, so the
+compares reach only its data inputs and the stage's own valid. Level 6 writes
+in its step, because at a spacing of four level 5 reads it in the next
+cycle. Every compare of two entries splits the 45-bit key in three parts that
+are compared at once, since synthesis built the whole compare as one long
+carry chain.
 
 Operations enter at most every four cycles. The level-7 RAM has one port and
 needs three accesses per operation (reads in A + 7 and A + 8, the write in
-A + 10). At a spacing of four, every stage reads the level below after the
-previous operation has written it, so there is no forwarding. Scores come at
-most one per 8 cycles, so ``topk_mul_score_ready`` drops only in the three
-cycles after an operation enters, and only a faster source sees it.
+A + 10). At a spacing of four, every stage reads its own level and the level
+below after the previous operation has written them, so there is no
+forwarding. The root, which the selector compares with each new score, is
+written in A + 2. Scores come at most one per 8 cycles, so
+``topk_mul_score_ready`` drops only in the three cycles after an operation
+enters, and only a faster source sees it.
 
 Page bitmap
 -----------

@@ -1,4 +1,4 @@
-// Two-stage lane multiplier: BF16 stream operand times an FP32 (or BF16) coefficient, rounded once.
+// Lane multiplier: BF16 stream operand times an FP32 (or BF16) coefficient, rounded once.
 module shr_lane_mul
   import shr_pkg::*;
 (
@@ -7,7 +7,7 @@ module shr_lane_mul
     input  logic  in_valid,    // operands load only with this
     input  bf16_t in_stream,
     input  fp32_t in_coeff,    // a BF16 coefficient is given as {bf16, 16'h0}
-    output logic  out_valid,   // two cycles after in_valid
+    output logic  out_valid,   // three cycles after in_valid
     output fp32_t out_product
 );
 
@@ -91,6 +91,7 @@ module shr_lane_mul
   logic round_up_s1;
   logic signed [NORM_EXP_W+FRAC_W-1:0] rounded_s1;
   logic signed [NORM_EXP_W-1:0] rounded_exp_s1;
+  fp32_t packed_s1;
 
   always_comb begin
     normal_s1 = product_s1[PRODUCT_W-1] ? product_s1 : product_s1 << 1;
@@ -99,14 +100,30 @@ module shr_lane_mul
         (normal_s1[STREAM_SIG_W-2:0] != '0 || normal_s1[STREAM_SIG_W]);
     rounded_s1 = {normal_exp_s1, normal_s1[PRODUCT_W-2-:FRAC_W]} + (NORM_EXP_W + FRAC_W)'(round_up_s1);
     rounded_exp_s1 = rounded_s1[NORM_EXP_W+FRAC_W-1:FRAC_W];
-    if (nan_s1) out_product = FP32_QNAN;
-    else if (inf_s1) out_product = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-    else if (zero_s1 || rounded_exp_s1 <= 0) out_product = {sign_s1, 31'd0};
+    if (nan_s1) packed_s1 = FP32_QNAN;
+    else if (inf_s1) packed_s1 = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
+    else if (zero_s1 || rounded_exp_s1 <= 0) packed_s1 = {sign_s1, 31'd0};
     else if (rounded_exp_s1 >= $signed({2'b00, EXP_MAX}))
-      out_product = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-    else out_product = {sign_s1, rounded_s1[EXP_W+FRAC_W-1:0]};
+      packed_s1 = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
+    else packed_s1 = {sign_s1, rounded_s1[EXP_W+FRAC_W-1:0]};
   end
 
-  assign out_valid = valid_s1;
+  // OUTPUT FLOPS
+  // The product leaves from a flop, because the multiply array compares lane products before
+  // its own register and the rounder and that compare do not fit in one cycle.
+  logic  valid_s2;
+  fp32_t product_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s2 <= 1'b0;
+    else valid_s2 <= valid_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) product_s2 <= packed_s1;
+  end
+
+  assign out_valid   = valid_s2;
+  assign out_product = product_s2;
 
 endmodule

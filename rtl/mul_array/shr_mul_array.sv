@@ -237,8 +237,8 @@ module shr_mul_array
   end
 
   // LANES
-  logic  [HEADS-1:0][GROUP_CHANNELS-1:0] lane_valid_s2;
-  fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] lane_product_s2;
+  logic  [HEADS-1:0][GROUP_CHANNELS-1:0] lane_valid_s3;
+  fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] lane_product_s3;
 
   for (genvar head = 0; head < HEADS; head++) begin : g_lane_head
     for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
@@ -248,16 +248,16 @@ module shr_mul_array
           .in_valid   (head_load_s0[head]),
           .in_stream  (beat_s0.data[16*lane+:16]),
           .in_coeff   (lane_coeff_s0[head][lane]),
-          .out_valid  (lane_valid_s2[head][lane]),
-          .out_product(lane_product_s2[head][lane])
+          .out_valid  (lane_valid_s3[head][lane]),
+          .out_product(lane_product_s3[head][lane])
       );
     end
   end
 
   // LANE SIDEBAND
   lane_meta_t lane_meta_s0;
-  lane_meta_t lane_meta_s2;
-  logic       lane_meta_valid_s2;
+  lane_meta_t lane_meta_s3;
+  logic       lane_meta_valid_s3;
   logic       lane_busy;
 
   always_comb begin
@@ -289,32 +289,32 @@ module shr_mul_array
       .rst_n    (rst_n),
       .in_valid (summary_issue_s0 || key_issue_s0 || value_issue_s0),
       .in_data  (lane_meta_s0),
-      .out_valid(lane_meta_valid_s2),
-      .out_data (lane_meta_s2),
+      .out_valid(lane_meta_valid_s3),
+      .out_data (lane_meta_s3),
       .busy     (lane_busy)
   );
 
   // PASS-1 BOUND SELECT
-  logic                          summary_s2;
-  logic                          key_s2;
-  logic                          value_s2;
-  logic  [HEADS-1:0][BOUNDS-1:0] bound_load_s2;
+  logic                          summary_s3;
+  logic                          key_s3;
+  logic                          value_s3;
+  logic  [HEADS-1:0][BOUNDS-1:0] bound_load_s3;
   logic  [HEADS-1:0][BOUNDS-1:0] bound_valid_q;
   fp32_t [HEADS-1:0][BOUNDS-1:0] bound_q;
 
-  assign summary_s2 = lane_meta_valid_s2 && lane_meta_s2.summary;
-  assign key_s2 = lane_meta_valid_s2 && lane_meta_s2.key;
-  assign value_s2 = lane_meta_valid_s2 && lane_meta_s2.value;
+  assign summary_s3 = lane_meta_valid_s3 && lane_meta_s3.summary;
+  assign key_s3 = lane_meta_valid_s3 && lane_meta_s3.key;
+  assign value_s3 = lane_meta_valid_s3 && lane_meta_s3.value;
 
   for (genvar head = 0; head < HEADS; head++) begin : g_bound_head
     for (genvar bound = 0; bound < BOUNDS; bound++) begin : g_bound
-      assign bound_load_s2[head][bound] = summary_s2 && lane_valid_s2[head][bound] &&
-          lane_valid_s2[head][bound+BOUNDS];
+      assign bound_load_s3[head][bound] = summary_s3 && lane_valid_s3[head][bound] &&
+          lane_valid_s3[head][bound+BOUNDS];
 
       always_ff @(posedge clk) begin
-        if (bound_load_s2[head][bound]) begin
-          bound_q[head][bound] <= shr_fp_pkg::fp32_max(lane_product_s2[head][bound],
-                                                       lane_product_s2[head][bound+BOUNDS]);
+        if (bound_load_s3[head][bound]) begin
+          bound_q[head][bound] <= shr_fp_pkg::fp32_max(lane_product_s3[head][bound],
+                                                       lane_product_s3[head][bound+BOUNDS]);
         end
       end
     end
@@ -322,7 +322,7 @@ module shr_mul_array
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bound_valid_q <= '0;
-    else bound_valid_q <= bound_load_s2;
+    else bound_valid_q <= bound_load_s3;
   end
 
   // ADDER TREES
@@ -333,15 +333,15 @@ module shr_mul_array
     logic [GROUP_CHANNELS/2-1:0] key_pair_valid;
 
     for (genvar pair = 0; pair < GROUP_CHANNELS / 2; pair++) begin : g_pair
-      assign key_pair_valid[pair] = key_s2 && lane_valid_s2[head][2*pair] &&
-          lane_valid_s2[head][2*pair+1];
+      assign key_pair_valid[pair] = key_s3 && lane_valid_s3[head][2*pair] &&
+          lane_valid_s3[head][2*pair+1];
     end
 
     shr_mul_head_tree u_head_tree (
         .clk        (clk),
         .rst_n      (rst_n),
         .key_valid  (key_pair_valid),
-        .key_product(lane_product_s2[head]),
+        .key_product(lane_product_s3[head]),
         .bound_valid(bound_valid_q[head]),
         .bound      (bound_q[head]),
         .sum_valid  (tree_valid[head]),
@@ -367,8 +367,8 @@ module shr_mul_array
   ) u_summary_meta (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (summary_s2),
-      .in_data  (lane_meta_s2.tree),
+      .in_valid (summary_s3),
+      .in_data  (lane_meta_s3.tree),
       .out_valid(summary_meta_valid_s3),
       .out_data (summary_meta_s3),
       .busy     (summary_busy)
@@ -380,8 +380,8 @@ module shr_mul_array
   ) u_key_meta (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (key_s2),
-      .in_data  (lane_meta_s2.tree),
+      .in_valid (key_s3),
+      .in_data  (lane_meta_s3.tree),
       .out_valid(key_meta_valid_s4),
       .out_data (key_meta_s4),
       .busy     (key_busy)
@@ -432,8 +432,33 @@ module shr_mul_array
       .busy            (reduce_busy)
   );
 
+  // SCORE REGISTER
+  // The level-c sums leave their adders unregistered, so they wait here a cycle before the
+  // maximum over heads.
+  logic              score_valid_q;
+  logic  [HEADS-1:0] score_head_valid_q;
+  fp32_t [HEADS-1:0] score_sum_q;
+  job_t              score_job_q;
+  page_t             score_page_q;
+  logic              score_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) score_valid_q <= 1'b0;
+    else score_valid_q <= score_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (score_done) begin
+      score_head_valid_q <= score_head_valid;
+      score_sum_q <= score_sum;
+      score_job_q <= score_meta.job;
+      score_page_q <= score_meta.page;
+      score_last_q <= score_meta.last;
+    end
+  end
+
   assign pipes_busy = lane_busy || summary_busy || key_busy || tree_busy || reduce_busy ||
-      (|bound_valid_q);
+      (|bound_valid_q) || score_valid_q;
 
   // SCORE
   // Heads past H repeat head 0, which leaves the maximum over heads 0 to H-1 unchanged.
@@ -442,13 +467,13 @@ module shr_mul_array
   score_t end_score;
 
   for (genvar head = 0; head < HEADS; head++) begin : g_head_bound
-    assign head_bound[head] = score_head_valid[head] ? score_sum[head] : score_sum[0];
+    assign head_bound[head] = score_head_valid_q[head] ? score_sum_q[head] : score_sum_q[0];
   end
 
   always_comb begin
     score_item = '0;
-    score_item.job = score_meta.job;
-    score_item.page = score_meta.page;
+    score_item.job = score_job_q;
+    score_item.page = score_page_q;
     score_item.score = shr_fp_pkg::fp32_max(
       shr_fp_pkg::fp32_max(
         head_bound[0], head_bound[1]
@@ -456,7 +481,7 @@ module shr_mul_array
       shr_fp_pkg::fp32_max(
         head_bound[2], head_bound[3])
     );
-    score_item.last = score_meta.last;
+    score_item.last = score_last_q;
 
     end_score = '0;
     end_score.job = beat_s0.tag.job;
@@ -470,7 +495,7 @@ module shr_mul_array
   ) u_score_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(score_done || end_issue_s0),
+      .push_valid(score_valid_q || end_issue_s0),
       .push_data (end_issue_s0 ? end_score : score_item),
       .out_valid (mul_topk_score_valid),
       .out_ready (topk_mul_score_ready),
@@ -520,18 +545,18 @@ module shr_mul_array
 
   for (genvar head = 0; head < HEADS; head++) begin : g_product_head
     for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_product_lane
-      assign product_lanes[head][lane] = lane_valid_s2[head][lane] ? lane_product_s2[head][lane] : '0;
+      assign product_lanes[head][lane] = lane_valid_s3[head][lane] ? lane_product_s3[head][lane] : '0;
     end
   end
 
   // Built by position because the member name product is a keyword to some tools.
   always_comb begin
     product_item = {
-      lane_meta_s2.header.job,
-      lane_meta_s2.header.group,
-      lane_meta_s2.header.skip,
-      lane_meta_s2.header.rescale,
-      lane_meta_s2.header.shift,
+      lane_meta_s3.header.job,
+      lane_meta_s3.header.group,
+      lane_meta_s3.header.skip,
+      lane_meta_s3.header.rescale,
+      lane_meta_s3.header.shift,
       1'b0,
       STATUS_OK,
       product_lanes
@@ -549,7 +574,7 @@ module shr_mul_array
   ) u_product_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(value_s2 || end_issue_s0),
+      .push_valid(value_s3 || end_issue_s0),
       .push_data (end_issue_s0 ? end_product : product_item),
       .out_valid (mul_output_product_valid),
       .out_ready (output_mul_product_ready),

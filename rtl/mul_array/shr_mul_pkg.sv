@@ -2,17 +2,21 @@
 package shr_mul_pkg;
   import shr_pkg::*;
 
-  // OUTPUT QUEUE DEPTHS
-  // Each covers the items that can be in flight between a reservation and the queue.
-  localparam int unsigned SCORE_DEPTH = 4;
-  localparam int unsigned LOGIT_DEPTH = 6;
-  localparam int unsigned PRODUCT_DEPTH = 3;
-
   // PIPELINE DEPTHS
-  localparam int unsigned LANE_STAGES = 2;  // shr_lane_mul
+  localparam int unsigned LANE_STAGES = 3;  // shr_lane_mul
   localparam int unsigned ADD_STAGES = 3;  // shr_fp32_add
   localparam int unsigned TREE_LEVELS = 5;  // 32 products to one sum
   localparam int unsigned BOUNDS = 16;  // pass-1 values per head and beat
+
+  // OUTPUT QUEUE DEPTHS
+  // Cycles from the reserving beat to the queue's head flop, divided by the beats between
+  // results and rounded up, so a queue never stalls a stream that the consumer keeps up with.
+  localparam int unsigned PRODUCT_LATENCY = LANE_STAGES + 1;
+  localparam int unsigned LOGIT_LATENCY = LANE_STAGES + ADD_STAGES * (TREE_LEVELS + 2) + 1;
+  localparam int unsigned SCORE_LATENCY = LANE_STAGES + ADD_STAGES * (TREE_LEVELS + 2) + 3;
+  localparam int unsigned PRODUCT_DEPTH = PRODUCT_LATENCY;  // one V beat a result
+  localparam int unsigned LOGIT_DEPTH = (LOGIT_LATENCY + 3) / 4;  // four K beats a token
+  localparam int unsigned SCORE_DEPTH = (SCORE_LATENCY + 7) / 8;  // eight summary beats a page
 
   // SUMMARY AND KEY ITEMS ON THEIR WAY THROUGH THE TREE
   typedef struct packed {

@@ -22,6 +22,7 @@ module shr_topk_heap
   heap_op_t [STAGES-1:0]      next_op;
   node_t    [STAGES-1:0]      child_node;
   entry_t   [STAGES-1:0][1:0] child_entries;
+  logic     [STAGES-1:0]      write_busy;
   // Both words of the level-0 read port hold the root.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t   [       1:0]      root_entries;
@@ -72,7 +73,8 @@ module shr_topk_heap
         .read_node    (read_node),
         .read_entries (read_entries),
         .next_valid   (next_valid[level]),
-        .next_op      (next_op[level])
+        .next_op      (next_op[level]),
+        .write_busy   (write_busy[level])
     );
   end
 
@@ -89,6 +91,6 @@ module shr_topk_heap
   );
 
   assign root = root_entries[0];
-  assign busy = level0_valid || |next_valid || tail_busy;
+  assign busy = level0_valid || |next_valid || |write_busy || tail_busy;
 
 endmodule

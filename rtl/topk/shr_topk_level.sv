@@ -3,8 +3,9 @@ module shr_topk_level
   import shr_pkg::*;
   import shr_topk_pkg::*;
 #(
-    parameter  int unsigned LEVEL = 0,
-    localparam int unsigned NODES = 2 ** LEVEL
+    parameter  int unsigned LEVEL       = 0,
+    parameter  bit          DEFER_WRITE = 1'b1,
+    localparam int unsigned NODES       = 2 ** LEVEL
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,8 @@ module shr_topk_level
     output entry_t [1:0] read_entries,
 
     output logic     next_valid,
-    output heap_op_t next_op
+    output heap_op_t next_op,
+    output logic     write_busy
 );
 
   entry_t entries[NODES];
@@ -98,15 +100,51 @@ module shr_topk_level
   end
 
   // LEVEL STORAGE
+  // A deferred level writes in the cycle after its step, so the compares end at one register
+  // instead of the enables of every entry. No step reads the level in that cycle: the operation
+  // has moved one level down, and the next one enters at least four cycles later.
+  logic   write_valid;
+  logic   store_valid;
+  // A level reads only the index bits of the node, and the root reads none.
+  /* verilator lint_off UNUSEDSIGNAL */
+  node_t  store_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t store_entry;
+
+  assign write_valid = op_valid && write_node;
+
+  if (DEFER_WRITE) begin : g_deferred
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        store_valid <= 1'b0;
+      end else begin
+        store_valid <= write_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_valid) begin
+        store_node  <= op.node;
+        store_entry <= write_entry;
+      end
+    end
+  end else begin : g_direct
+    assign store_valid = write_valid;
+    assign store_node  = op.node;
+    assign store_entry = write_entry;
+  end
+
   if (LEVEL == 0) begin : g_root_write
     always_ff @(posedge clk) begin
-      if (op_valid && write_node) entries[0] <= write_entry;
+      if (store_valid) entries[0] <= store_entry;
     end
   end else begin : g_level_write
     always_ff @(posedge clk) begin
-      if (op_valid && write_node) entries[op.node[LEVEL-1:0]] <= write_entry;
+      if (store_valid) entries[store_node[LEVEL-1:0]] <= store_entry;
     end
   end
+
+  assign write_busy = DEFER_WRITE && store_valid;
 
   // NEXT STAGE
   always_comb begin
@@ -123,8 +161,10 @@ module shr_topk_level
     end
   end
 
+  // The operation loads on its valid alone, which keeps the compares off the enables of these
+  // flops. One that ends here leaves a copy that the next stage ignores without next_valid.
   always_ff @(posedge clk) begin
-    if (op_valid && walk_on) next_op <= walk_op;
+    if (op_valid) next_op <= walk_op;
   end
 
 endmodule

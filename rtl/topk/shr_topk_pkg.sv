@@ -55,8 +55,26 @@ package shr_topk_pkg;
   endfunction
 
   // Lower page index wins among equal ranks, so two distinct pages never tie.
+  // The key is compared in three parts at once, because synthesis built the whole compare as
+  // one carry chain, two of which sit in series in every heap step.
+  localparam int unsigned PART_W = ENTRY_W / 3;  // the top part takes any remainder
+
   function automatic logic entry_below(input entry_t a, input entry_t b);
-    return {a.rank, ~a.page} < {b.rank, ~b.page};
+    logic [ENTRY_W-1:0] key_a;
+    logic [ENTRY_W-1:0] key_b;
+    logic high_below;
+    logic high_equal;
+    logic middle_below;
+    logic middle_equal;
+    logic low_below;
+    key_a = {a.rank, ~a.page};
+    key_b = {b.rank, ~b.page};
+    high_below = key_a[ENTRY_W-1:2*PART_W] < key_b[ENTRY_W-1:2*PART_W];
+    high_equal = key_a[ENTRY_W-1:2*PART_W] == key_b[ENTRY_W-1:2*PART_W];
+    middle_below = key_a[2*PART_W-1:PART_W] < key_b[2*PART_W-1:PART_W];
+    middle_equal = key_a[2*PART_W-1:PART_W] == key_b[2*PART_W-1:PART_W];
+    low_below = key_a[PART_W-1:0] < key_b[PART_W-1:0];
+    return high_below || (high_equal && (middle_below || (middle_equal && low_below)));
   endfunction
 
 endpackage

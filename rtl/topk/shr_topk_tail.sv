@@ -64,9 +64,14 @@ module shr_topk_tail
   /* verilator lint_off UNUSEDSIGNAL */
   node_t level6_child_node;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Level 6 writes in its own step: at a spacing of four, level 5 reads it in the next cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic level6_write_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   shr_topk_level #(
-      .LEVEL(6)
+      .LEVEL      (6),
+      .DEFER_WRITE(1'b0)
   ) u_level6 (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -77,7 +82,8 @@ module shr_topk_tail
       .read_node    (read_node),
       .read_entries (read_entries),
       .next_valid   (level7_valid),
-      .next_op      (level7_op)
+      .next_op      (level7_op),
+      .write_busy   (level6_write_busy)
   );
 
   // LEVEL 7 STEP

@@ -4,7 +4,7 @@ module tb_common;
   import shr_fp_pkg::*;
 
   localparam int unsigned ADD_LATENCY = 3;
-  localparam int unsigned LANE_LATENCY = 2;
+  localparam int unsigned LANE_LATENCY = 3;
   localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
