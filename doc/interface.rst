@@ -77,8 +77,8 @@ AXI rules
 Every burst is INCR (``axburst`` = 1) of 64-byte beats (``axsize`` = 6) with 1
 to 8 beats, and never crosses a 512-byte boundary. ``axcache`` is 4'b0011 and
 ``axprot`` is 0. Every write uses ID 0 and has all strobes set. W bursts are
-sent in the order of their AWs; as AXI4 allows, a W beat can be accepted
-before its AW when ``awready`` is held low. Read IDs are the reorder-buffer slot numbers (0 to 63).
+sent in the order of their AWs; as AXI4 allows, a W beat can be sent before
+its AW. Read IDs are the reorder-buffer slot numbers (0 to 63).
 Up to 64 reads can be outstanding. The block accepts R beats of different IDs
 in any order and interleaved. ``bready`` is low from reset until the unit
 clocks first run (see Power) and high from then on, also while the clocks are

@@ -311,7 +311,7 @@ class shr_axi_monitor;
     end
   endfunction
 
-  // W data may lead its address only while awready holds the address back.
+  // W data may lead its address, as AXI4 allows; bursts pair with addresses in order.
   function void check_write_data();
     if (!(axi.wvalid && axi.wready)) return;
     if (axi.wstrb !== '1) scoreboard.error("write strobes not all set");
@@ -321,8 +321,6 @@ class shr_axi_monitor;
     end
     if (addresses.size() == 0) begin
       scoreboard.coverage.hit("w_ahead_of_aw");
-      if (axi.awready !== 1'b0)
-        scoreboard.error("W beat accepted ahead of its AW with awready high");
       early_beats.push_back(axi.wdata);
       early_last.push_back(axi.wlast);
       return;
