@@ -132,7 +132,7 @@ Requirements
      - ``irq_flag``, ``jobs_overlapping``
    * - AXI rules (INCR, 64-byte beats, 1 to 8 beats, no 512-byte crossing,
        write ID 0, full strobes, W bursts in AW order with ``wlast`` on each
-       AW's last beat, W ahead of its AW only while ``awready`` is low,
+       AW's last beat, W allowed ahead of its AW,
        ``bready`` low from reset until the unit clocks first run and high
        from then on)
      - AXI monitor in every test; ``top-append-random`` and
@@ -335,9 +335,8 @@ design wrote back from memory and compares it with the bounds of the keys.
 The specification leaves some points open, and these tests take the strict
 reading:
 
-* A W beat may be accepted ahead of its AW only in a cycle where
-  ``awready`` is low. The text allows a second burst's data to lead its AW
-  while an earlier AW waits, and the monitor accepts that.
+* A W beat may be accepted ahead of its AW, as AXI4 allows. The monitor
+  holds such beats until their AW and pairs bursts with AWs in order.
 * The unit clocks can first run only after a descriptor is posted with
   ``ENABLE`` set, so ``bready`` must stay low until then. Once it is high it
   must not fall before the next reset, and a ``STATUS`` read with
