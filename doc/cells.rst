@@ -118,7 +118,8 @@ Storage and control cells
      - Flop FIFO of ``DEPTH`` ≥ 2 entries with ``count``. ``push_ready`` and
        ``pop_valid`` come from flops, so a push into a full FIFO waits a
        cycle even when a pop frees an entry. ``push_ready`` is low in reset
-       and rises on the first edge after it
+       and rises on the first edge after it. The softmax unit's page and sum
+       queues are built from it
    * - ``shr_clock_gate``
      - 0
      - Latch on the low phase of ``clk`` holding ``enable`` or

@@ -77,8 +77,16 @@ Buffers
      - Pages and end markers in order between scale and issue, and between
        issue and the running sums
 
-All of these are flops. The queues need at most six entries, two pages and one
-end marker for each of the four jobs in flight.
+All of these are flops. The two queues are instances of the shared FIFO cell
+``shr_fifo``, each as wide as its entry. They need at most six entries, two
+pages and one end marker for each of the four jobs in flight.
+
+* An entry can leave a queue in the cycle after it is pushed, because the
+  FIFO loads its valid flop together with the entry.
+* Issue holds the head of the page queue while the sum queue is full, also
+  in a cycle where the running sums pop an entry.
+* The page queue is never stalled. It relies on the bound above, and a push
+  while it is full would be lost.
 
 Flow control
 ------------
@@ -177,4 +185,6 @@ Verification
 The bound checker ``shr_softmax_checker`` asserts the handshakes (held offers,
 ready low only with both buffers closed), queue bounds, the alignment of the
 multiplier, exp2 and sum pipelines with their side pipes, and that no head's sum
-gets a new term before its previous add has returned.
+gets a new term before its previous add has returned. The FIFO checker
+``shr_fifo_checker`` binds to both queues in the unit test and at the top level,
+and asserts their flags, count and held head.

@@ -109,7 +109,7 @@ module shr_softmax_checker
   assert property (exp_buffer_release |-> closed_count != '0);
 
   page_queue_no_overflow :
-  assert property (page_queue_push && !page_queue_pop |-> page_queue_count < QUEUE_DEPTH);
+  assert property (page_queue_push |-> page_queue_count < QUEUE_DEPTH);
 
   page_queue_no_underflow :
   assert property (page_queue_pop |-> page_queue_count != '0);

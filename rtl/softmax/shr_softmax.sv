@@ -261,41 +261,40 @@ module shr_softmax
   end
 
   // PAGE QUEUE
-  page_entry_t [QUEUE_DEPTH-1:0] page_queue;
-  logic        [    QUEUE_W-1:0] page_queue_write;
-  logic        [    QUEUE_W-1:0] page_queue_read;
-  logic        [      QUEUE_W:0] page_queue_count;
-  logic                          page_queue_push;
-  logic                          page_queue_pop;
-  page_entry_t                   page_queue_head;
+  page_entry_t             page_queue_entry;
+  logic                    page_queue_push;
+  logic                    page_queue_valid;
+  logic                    page_queue_pop;
+  page_entry_t             page_queue_head;
+
+  // Read by the bound checker only. The page queue never holds more than six entries.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    page_queue_ready;
+  logic        [QUEUE_W:0] page_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign page_queue_push = close_valid && (close_info.end_marker || close_info.last_token);
-  assign page_queue_head = page_queue[page_queue_read];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_queue_write <= '0;
-      page_queue_read  <= '0;
-      page_queue_count <= '0;
-    end else begin
-      if (page_queue_push) page_queue_write <= page_queue_write + 1'b1;
-      if (page_queue_pop) page_queue_read <= page_queue_read + 1'b1;
-      if (page_queue_push != page_queue_pop)
-        page_queue_count <= page_queue_count + (QUEUE_W + 1)'(page_queue_push) -
-          (QUEUE_W + 1)'(page_queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (page_queue_push) begin
-      page_queue[page_queue_write] <= '{
+  assign page_queue_entry = '{
           marker: close_info.end_marker,
           job: close_info.job,
           status: close_info.status,
           buffer: close_info.buffer
       };
-    end
-  end
+
+  shr_fifo #(
+      .WIDTH($bits(page_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_page_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(page_queue_push),
+      .push_ready(page_queue_ready),
+      .push_data (page_queue_entry),
+      .pop_valid (page_queue_valid),
+      .pop_ready (page_queue_pop),
+      .pop_data  (page_queue_head),
+      .count     (page_queue_count)
+  );
 
   // PROBABILITY ISSUE
   typedef enum logic [1:0] {
@@ -314,16 +313,16 @@ module shr_softmax
   logic                                  exp_marker;
   logic                                  exp_issue;
   logic       [  HEADS-1:0]              exp_lane_valid;
-  logic                                  sum_queue_full;
+  logic                                  sum_queue_ready;
   logic                                  stage_busy;
   fp_int_t    [  HEADS-1:0]              setup_max;
   logic       [  HEADS-1:0][SHIFT_W-1:0] setup_shift;
   fp32_t      [  HEADS-1:0]              setup_offset;
 
-  assign exp_marker = exp_state == EXP_IDLE && page_queue_count != '0 &&
-      page_queue_head.marker && !sum_queue_full;
-  assign exp_start = exp_state == EXP_IDLE && page_queue_count != '0 &&
-      !page_queue_head.marker && !stage_busy && !sum_queue_full;
+  assign exp_marker = exp_state == EXP_IDLE && page_queue_valid && page_queue_head.marker &&
+      sum_queue_ready;
+  assign exp_start = exp_state == EXP_IDLE && page_queue_valid && !page_queue_head.marker &&
+      !stage_busy && sum_queue_ready;
   assign page_queue_pop = exp_marker || exp_start;
   assign exp_issue = exp_state == EXP_ISSUE;
   assign exp_buffer_release = exp_issue && exp_token == TOKEN_W'(TOKENS - 1);
@@ -533,41 +532,38 @@ module shr_softmax
   end
 
   // SUM QUEUE
-  sum_entry_t [QUEUE_DEPTH-1:0] sum_queue;
-  logic       [    QUEUE_W-1:0] sum_queue_write;
-  logic       [    QUEUE_W-1:0] sum_queue_read;
-  logic       [      QUEUE_W:0] sum_queue_count;
-  logic                         sum_queue_push;
-  logic                         sum_queue_pop;
-  sum_entry_t                   sum_queue_head;
+  sum_entry_t             sum_queue_entry;
+  logic                   sum_queue_push;
+  logic                   sum_queue_valid;
+  logic                   sum_queue_pop;
+  sum_entry_t             sum_queue_head;
+
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [QUEUE_W:0] sum_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign sum_queue_push = page_queue_pop;
-  assign sum_queue_full = sum_queue_count == (QUEUE_W + 1)'(QUEUE_DEPTH);
-  assign sum_queue_head = sum_queue[sum_queue_read];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_queue_write <= '0;
-      sum_queue_read  <= '0;
-      sum_queue_count <= '0;
-    end else begin
-      if (sum_queue_push) sum_queue_write <= sum_queue_write + 1'b1;
-      if (sum_queue_pop) sum_queue_read <= sum_queue_read + 1'b1;
-      if (sum_queue_push != sum_queue_pop)
-        sum_queue_count <= sum_queue_count + (QUEUE_W + 1)'(sum_queue_push) -
-          (QUEUE_W + 1)'(sum_queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sum_queue_push) begin
-      sum_queue[sum_queue_write] <= '{
+  assign sum_queue_entry = '{
           marker: page_queue_head.marker,
           job: page_queue_head.job,
           status: page_queue_head.status
       };
-    end
-  end
+
+  shr_fifo #(
+      .WIDTH($bits(sum_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_sum_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(sum_queue_push),
+      .push_ready(sum_queue_ready),
+      .push_data (sum_queue_entry),
+      .pop_valid (sum_queue_valid),
+      .pop_ready (sum_queue_pop),
+      .pop_data  (sum_queue_head),
+      .count     (sum_queue_count)
+  );
 
   // RUNNING SUMS
   // One adder serves the heads in turn, so each head's sum gets a term at most every four
@@ -594,10 +590,10 @@ module shr_softmax
 
   assign sum_token = sum_slot[SLOT_COUNT_W-1:HEAD_W];
   assign sum_head = sum_slot[HEAD_W-1:0];
-  assign sum_marker = sum_state == SUM_IDLE && sum_queue_count != '0 && sum_queue_head.marker &&
+  assign sum_marker = sum_state == SUM_IDLE && sum_queue_valid && sum_queue_head.marker &&
       !softmax_output_sums_valid;
-  assign sum_start = sum_state == SUM_IDLE && sum_queue_count != '0 &&
-      !sum_queue_head.marker && out_full && !out_summed;
+  assign sum_start = sum_state == SUM_IDLE && sum_queue_valid && !sum_queue_head.marker &&
+      out_full && !out_summed;
   assign sum_queue_pop = sum_marker || sum_start;
   assign sum_issue = sum_state == SUM_ADD && out_active[sum_head] && !out_masked[sum_token];
   assign sum_done = sum_state == SUM_ADD && sum_slot == '1;
