@@ -1,6 +1,7 @@
 // Three-stage FP32 adder, round to nearest even, subnormals flushed to zero.
 module shr_fp32_add
   import shr_pkg::*;
+  import shr_fp_pkg::*;
 (
     input  logic  clk,
     input  logic  rst_n,
@@ -20,7 +21,6 @@ module shr_fp32_add
   localparam int unsigned SHIFT_W = $clog2(ALIGN_W);
   localparam int unsigned LZ_W = $clog2(SUM_W + 1);
   localparam int unsigned NORM_EXP_W = EXP_W + 2;  // signed, holds underflow and overflow
-  localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
   // OPERAND FLOPS
   logic  valid_s0;
@@ -51,12 +51,12 @@ module shr_fp32_add
   logic subtract_s0;
 
   always_comb begin
-    a_zero_s0 = a_s0[30:23] == '0;
-    b_zero_s0 = b_s0[30:23] == '0;
-    a_inf_s0 = a_s0[30:23] == EXP_MAX && a_s0[22:0] == '0;
-    b_inf_s0 = b_s0[30:23] == EXP_MAX && b_s0[22:0] == '0;
-    a_nan_s0 = a_s0[30:23] == EXP_MAX && a_s0[22:0] != '0;
-    b_nan_s0 = b_s0[30:23] == EXP_MAX && b_s0[22:0] != '0;
+    a_zero_s0 = fp32_is_zero(a_s0);
+    b_zero_s0 = fp32_is_zero(b_s0);
+    a_inf_s0 = fp32_is_inf(a_s0);
+    b_inf_s0 = fp32_is_inf(b_s0);
+    a_nan_s0 = fp32_is_nan(a_s0);
+    b_nan_s0 = fp32_is_nan(b_s0);
     a_sig_s0 = a_zero_s0 ? '0 : {1'b1, a_s0[22:0]};
     b_sig_s0 = b_zero_s0 ? '0 : {1'b1, b_s0[22:0]};
     subtract_s0 = a_s0[31] ^ b_s0[31];

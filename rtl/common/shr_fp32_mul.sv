@@ -1,6 +1,7 @@
 // Three-stage FP32 multiplier with FP32 and BF16 results, each rounded once from the exact product.
 module shr_fp32_mul
   import shr_pkg::*;
+  import shr_fp_pkg::*;
 (
     input  logic  clk,
     input  logic  rst_n,
@@ -22,7 +23,6 @@ module shr_fp32_mul
   localparam int unsigned HIGH_W = PRODUCT_W - LOW_W;
   localparam int unsigned NORM_EXP_W = EXP_W + 2;
   localparam int unsigned BIAS = 127;
-  localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
   // Rounding position of each result in the normalized product
   localparam int unsigned FP32_GUARD = PRODUCT_W - 2 - FRAC_W;
@@ -62,12 +62,12 @@ module shr_fp32_mul
   logic signed [NORM_EXP_W-1:0] exp_sum_next_s0;
 
   always_comb begin
-    a_zero_s0 = a_s0[30:23] == '0;
-    b_zero_s0 = b_s0[30:23] == '0;
-    a_inf_s0 = a_s0[30:23] == EXP_MAX && a_s0[22:0] == '0;
-    b_inf_s0 = b_s0[30:23] == EXP_MAX && b_s0[22:0] == '0;
-    a_nan_s0 = a_s0[30:23] == EXP_MAX && a_s0[22:0] != '0;
-    b_nan_s0 = b_s0[30:23] == EXP_MAX && b_s0[22:0] != '0;
+    a_zero_s0 = fp32_is_zero(a_s0);
+    b_zero_s0 = fp32_is_zero(b_s0);
+    a_inf_s0 = fp32_is_inf(a_s0);
+    b_inf_s0 = fp32_is_inf(b_s0);
+    a_nan_s0 = fp32_is_nan(a_s0);
+    b_nan_s0 = fp32_is_nan(b_s0);
     a_sig_s0 = {1'b1, a_s0[22:0]};
     b_sig_s0 = {1'b1, b_s0[22:0]};
     exp_sum_s0 = $signed({2'b00, a_s0[30:23]}) + $signed({2'b00, b_s0[30:23]}) -
