@@ -14,8 +14,8 @@ Arithmetic cells
 
 Each arithmetic cell has operand flops that load only when ``in_valid`` is
 high, and ``out_valid`` follows ``in_valid`` by the latency in the table. The
-result is combinational from the last internal flop, so the caller registers
-it, for example in an accumulator. An adder result can therefore be fed back
+result of the adder and the FP32 multiplier is combinational from the last
+internal flop, so the caller registers it, for example in an accumulator. An adder result can therefore be fed back
 as an operand one cycle after ``out_valid``, so a sum that is updated every
 four cycles or more closes its loop through one adder.
 

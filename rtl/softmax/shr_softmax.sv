@@ -567,7 +567,7 @@ module shr_softmax
 
   // RUNNING SUMS
   // One adder serves the heads in turn, so each head's sum gets a term at most every four
-  // cycles and the two-cycle add closes its loop whatever the head count.
+  // cycles and the three-cycle add closes its loop whatever the head count.
   typedef enum logic [1:0] {
     SUM_IDLE,
     SUM_RESCALE,
