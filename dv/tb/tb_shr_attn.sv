@@ -86,6 +86,28 @@ module tb_shr_attn;
     tests.run(name);
   end
 
+  // WAVEFORM DUMP
+  // +VCD=file dumps the design's ports and top-level nets for the whole run.
+  // +VCD_DEPTH=n takes n levels of the hierarchy (0 for all), and
+  // +VCD_START=c with +VCD_CYCLES=n dumps only that window of cycles.
+  initial begin
+    string vcd_file;
+    int vcd_depth;
+    longint unsigned vcd_start;
+    longint unsigned vcd_cycles;
+    if ($value$plusargs("VCD=%s", vcd_file)) begin
+      if (!$value$plusargs("VCD_DEPTH=%d", vcd_depth)) vcd_depth = 1;
+      if (!$value$plusargs("VCD_START=%d", vcd_start)) vcd_start = 0;
+      $dumpfile(vcd_file);
+      wait (axi_if.cycle == vcd_start);
+      $dumpvars(vcd_depth, dut);
+      if ($value$plusargs("VCD_CYCLES=%d", vcd_cycles)) begin
+        wait (axi_if.cycle == vcd_start + vcd_cycles);
+        $dumpoff;
+      end
+    end
+  end
+
   // Cycle watchdog for the whole run.
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", cycle_limit)) cycle_limit = 3_000_000;
