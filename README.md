@@ -93,6 +93,54 @@ selector's last page leaves 370 cycles after the last score for k = 256
 (`make test-topk`); a page's probabilities are ready 39 cycles after its last
 logit against a budget of 64 (`make test-softmax`).
 
+### Power
+
+`make power` runs static timing's `report_power` (OpenSTA) on the synthesized
+netlist with the slow-corner libraries and the constraints of `make synth`.
+Its activity comes from three VCDs of the standard job in RTL simulation, one
+static timing run each (about 40 minutes and 5 GB a run):
+
+| VCD | Cycles | Pins annotated | Pins propagated |
+|---|---|---|---|
+| Whole run, top-level ports and nets | 0 to 102,752 | 1,339 | 3,840,218 |
+| Pass-1 window, every signal | 30,000 to 31,999 | 158,442 | 3,683,115 |
+| Pass-2 window, every signal | 85,000 to 86,999 | 158,442 | 3,683,115 |
+
+Only leaf pins and top-level ports take an annotation, and the netlist's
+register outputs are unnamed nets. In the whole-run file the 1,339 port bits
+are therefore the only annotations, and the activity of every register and
+gate is propagated from them by the tool, which is a rough estimate. For the
+windows, a script in `tools/` renames each register bit of the RTL dump to the
+output pin of the register cell that carries its name. It finds 157,103 of the
+163,014 registers. The other 5,911 are bits of unpacked arrays that the dump
+does not hold (the heap levels' entries and two softmax queues), and they are
+propagated like the gates.
+
+| Group (mW) | Whole run, ports only | Pass-1 window | Pass-2 window |
+|---|---|---|---|
+| Sequential | 3.334 | 10.525 | not finished |
+| Combinational | 1.237 | 41.708 | not finished |
+| Clock | 0.274 | 0.274 | not finished |
+| Macro | 1.146 | 1.189 | not finished |
+| Total | 5.988 | 53.682 | not finished |
+| of which leakage | 2.343 | 2.358 | not finished |
+
+The whole-run figure is well below what the job draws. Its propagated
+activity inside the units is close to zero (the multiply array shows no
+switching power at all), so it rests mostly on leakage and on the clock pins
+of the flops, and it should not be quoted as the job's power. In the pass-1
+window the multiply array draws 47.8 mW of the 53.7 mW. The pass-2 window's
+report has not been produced yet, so there is no figure for it and no
+job-average figure weighted by the two passes.
+
+The figures leave out the clock tree and wires, which do not exist before
+layout (the clocks are ideal and loads are pin capacitance only), and the
+leakage and clock power between jobs. The unit clocks are the outputs of the
+clock-gate cells, so the gated clocks are counted from the latched enables.
+The SRAM macros' outputs have no function in their libraries and take the
+tool's default activity (a tenth of the clock rate). Slow-corner libraries
+give more delay and less leakage than typical ones.
+
 ## Known issues
 
 - Timing at 400 MHz is not closed in the synthesis path report. `make synth`
@@ -103,10 +151,11 @@ logit against a budget of 64 (`make test-softmax`).
   two rounds of RTL fixes: −262 ps). `syn/README.rst` has the paths.
 - Layout (`make pnr`), the equivalence check of a netlist against the RTL and
   a simulation of the synthesized netlist have not been run. The whole design
-  is about 860,000 cells after synthesis, and the multiply array and output
+  is about 890,000 cells after synthesis, and the multiply array and output
   unit are each over 40,000 cells alone, so layout must run at reduced sizes.
-- The power report of the standard job (OpenSTA `report_power` from a VCD)
-  has not been made.
+- The power report covers the pass-1 window and the whole run at the ports
+  only; the pass-2 window and a job average have not been produced (see
+  Power above).
 - Line and branch coverage (`make coverage`, three tests only) is 97.1% of
   lines and 92.3% of branches, with the top-k selector (80.5%) and the front
   end (89.6%) under 90% of branches; no exclusion has been written and the
