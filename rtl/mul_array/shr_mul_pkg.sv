@@ -1,10 +1,11 @@
 // Types that stay inside the multiply array.
 package shr_mul_pkg;
   import shr_pkg::*;
+  import shr_fp_pkg::*;
 
   // PIPELINE DEPTHS
-  localparam int unsigned LANE_STAGES = 3;  // shr_lane_mul
-  localparam int unsigned ADD_STAGES = 3;  // shr_fp32_add
+  localparam int unsigned LANE_STAGES = LANE_MUL_LATENCY;
+  localparam int unsigned ADD_STAGES = FP32_ADD_LATENCY;
   localparam int unsigned TREE_LEVELS = 5;  // 32 products to one sum
   localparam int unsigned BOUNDS = 16;  // pass-1 values per head and beat
 

@@ -20,8 +20,8 @@ module shr_softmax
     output sums_t softmax_output_sums
 );
 
-  localparam int unsigned MUL_LATENCY = 3;
-  localparam int unsigned ADD_LATENCY = 3;
+  localparam int unsigned MUL_LATENCY = FP32_MUL_LATENCY;
+  localparam int unsigned ADD_LATENCY = FP32_ADD_LATENCY;
   localparam int unsigned EXP2_LATENCY = 10;
   localparam int unsigned PROB_LATENCY = ADD_LATENCY + 1 + EXP2_LATENCY;  // offset sum registered
   localparam int unsigned TOKEN_W = $clog2(TOKENS);
