@@ -29,7 +29,7 @@ lint:
 clean:
 	rm -rf $(BUILD)
 
-include tools/elab.mk tools/synth.mk tools/power.mk
+include tools/elab.mk tools/synth.mk tools/power.mk tools/pnr.mk
 
 # MODEL CHECKING (outside CI)
 MODELS := read_stream append_hazard

@@ -15,7 +15,15 @@ set data_outputs [all_outputs]
 # unit's flops and its outputs must leave a flop of its own. Inputs then arrive
 # after about a clock-to-output delay, and an output keeps 1,000 ps, enough for
 # a flop and port buffers but not for logic.
-if {[info exists unit_ports] && $unit_ports} {
+# Layout reads this file inside the flow's own scripts, where the mode comes
+# from the environment.
+if {![info exists ::unit_ports] && [info exists ::env(SHR_UNIT_PORTS)]} {
+  set ::unit_ports $::env(SHR_UNIT_PORTS)
+}
+set unit_mode [expr {[info exists ::unit_ports] && $::unit_ports}]
+set reset_timed [expr {[info exists ::reset_tree_built] && $::reset_tree_built}]
+
+if {$unit_mode} {
   set input_max 250
   set output_max 1500
 } else {
@@ -30,15 +38,20 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max $data_outputs
 set_output_delay -clock clk -min $output_min $data_outputs
 
-# The reset port gets the same budget, but its only readers are the
-# asynchronous pins of the synchronizer, so no path from it is timed.
+# The reset port gets the same budget. At the top its only readers are the
+# asynchronous pins of the synchronizer, so no path from it is timed. A unit's
+# reset port is the synchronizer's output, and once layout has built its tree
+# recovery and removal from it are timed like any input.
 set_input_delay -clock clk -max $input_max $reset_port
 set_input_delay -clock clk -min $input_min $reset_port
-set_false_path -from $reset_port
+if {!$unit_mode || !$reset_timed} {
+  set_false_path -from $reset_port
+}
 
 # Recovery and removal into the asynchronous resets are left to layout, because
 # before placement the synchronized reset is one unbuffered net to every flop.
-if {![info exists reset_tree_built] || !$reset_tree_built} {
+# Layout sets reset_tree_built and reads this file again once the tree exists.
+if {!$reset_timed} {
   set_false_path -to [all_registers -async_pins]
 }
 

@@ -1,0 +1,43 @@
+export PLATFORM = asap7
+
+# UNIT
+# Every unit is laid out from this file. PNR_UNIT names it (frontend, walker,
+# axi, mul_array, topk, softmax, output) and SYNTH_NETLIST_FILES its netlist.
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export DESIGN_NAME = shr_$(PNR_UNIT)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(abspath $(PNR_DIR)/../shr_attn.sdc)
+
+# The constraints give a unit's ports the budgets between other units' flops.
+export SHR_UNIT_PORTS = 1
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = \
+  $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired on estimated wires, and the extracted routes of the final
+# timing come out a few picoseconds shorter at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
+# HOOKS
+export PRE_CTS_TCL = $(PNR_DIR)/reset_tree.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Summarize the layout runs of the units and check them against the sign-off criteria."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+FIGURE_KEYS = ("design", "cells", "macros", "area", "signal_nets", "unrouted_nets")
+SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
+ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_figures(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) != 2:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        figures[words[0]] = words[1]
+    for key in FIGURE_KEYS:
+        if key not in figures:
+            raise ReportError(f"{path}: no line for {key}")
+    try:
+        for key in FIGURE_KEYS[1:]:
+            figures[key] = float(figures[key])
+    except ValueError as error:
+        raise ReportError(f"{path}: {error}") from error
+    return figures
+
+
+def read_paths(path, corner):
+    """Paths of one report as (slack, start, end), worst first."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    paths = []
+    start = end = None
+    for line in path.read_text().splitlines():
+        if line.startswith("Startpoint:"):
+            start = line.split(None, 1)[1].split()[0]
+        elif line.startswith("Endpoint:"):
+            end = line.split(None, 1)[1].split()[0]
+        elif line.startswith("Corner:"):
+            if line.split()[1] != corner:
+                raise ReportError(f"{path}: path of corner {line.split()[1]}, not {corner}")
+        elif "slack (" in line:
+            match = SLACK_LINE.match(line)
+            if not match or start is None or end is None:
+                raise ReportError(f"{path}: cannot parse '{line.strip()}'")
+            paths.append((float(match.group(1)), start, end))
+            start = end = None
+    if not paths:
+        raise ReportError(f"{path}: no timed path")
+    return sorted(paths)
+
+
+def count_drc(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+
+
+def run_time(log_dir):
+    logs = sorted(log_dir.glob("*.log"))
+    if not logs:
+        raise ReportError(f"no logs in {log_dir}")
+    seconds = 0.0
+    for log in logs:
+        for match in ELAPSED_LINE.finditer(log.read_text(errors="replace")):
+            hours, minutes, secs = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+    if seconds == 0.0:
+        raise ReportError(f"no run times in {log_dir}")
+    return seconds
+
+
+def summarize(build, unit):
+    run = Path(build) / unit
+    reports = run / "reports" / "asap7" / unit / "base"
+    results = run / "results" / "asap7" / unit / "base"
+    summary = read_figures(reports / "6_unit_figures.txt")
+    summary["drc"] = count_drc(reports / "5_route_drc.rpt")
+    summary["minutes"] = run_time(run / "logs" / "asap7" / unit / "base") / 60
+    netlist = results / "6_final.v"
+    if not netlist.is_file():
+        raise ReportError(f"missing netlist {netlist}")
+    summary["netlist"] = netlist
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            summary[check, corner] = read_paths(reports / f"6_unit_{check}_{corner}.rpt", corner)
+    return summary
+
+
+def failures(summary):
+    found = []
+    if summary["unrouted_nets"] > 0:
+        found.append(f"{summary['unrouted_nets']:.0f} unrouted nets")
+    if summary["drc"] > 0:
+        found.append(f"{summary['drc']} router DRC violations")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            for slack, start, end in summary[check, corner]:
+                if slack < 0:
+                    found.append(f"{check} {corner} {slack:.1f} ps from {start} to {end}")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True, help="folder that holds one layout run per unit")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = ("unit", "cells", "area_um2", "nets", "unrouted", "drc",
+              "setup_WC", "hold_WC", "setup_BC", "hold_BC", "minutes", "result")
+    rows = []
+    problems = []
+    missing = False
+    for unit in args.units:
+        try:
+            summary = summarize(args.build, unit)
+        except ReportError as error:
+            rows.append((unit,) + ("-",) * 10 + ("no report",))
+            problems.append(f"{unit}: {error}")
+            missing = True
+            continue
+        found = failures(summary)
+        problems.extend(f"{unit}: {text}" for text in found)
+        rows.append((
+            unit,
+            f"{summary['cells']:.0f}",
+            f"{summary['area']:.1f}",
+            f"{summary['signal_nets']:.0f}",
+            f"{summary['unrouted_nets']:.0f}",
+            str(summary["drc"]),
+            *(f"{summary[check, corner][0][0]:.1f}" for corner in CORNERS for check in ("setup", "hold")),
+            f"{summary['minutes']:.1f}",
+            "fail" if found else "pass",
+        ))
+
+    widths = [max(len(str(row[column])) for row in rows + [header]) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(cell).rjust(width) for cell, width in zip(row, widths)))
+    for text in problems:
+        print(text)
+    if missing:
+        return 2
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
