@@ -2,7 +2,14 @@
 
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# A hold check compares one edge with itself, so jitter does not count, and
+# layout times the built clock tree with its own skew. The hold uncertainty is
+# a margin for extraction and library error alone. At 50 ps a flop that feeds
+# itself through its enable multiplexer (about 50 ps at the fast corner) would
+# need hold buffers.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT GROUPS
 set reset_port [get_ports rst_n]
@@ -33,17 +40,30 @@ if {$unit_mode} {
 set input_min 20
 set output_min 20
 
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max $data_outputs
-set_output_delay -clock clk -min $output_min $data_outputs
+# A unit's neighbours hang on the same clock tree, so its port delays are
+# counted from a virtual clock that layout gives the latency of this unit's
+# tree. Against the ideal clock every input would need some 150 ps of hold
+# buffers at the fast corner, which the whole design does not have.
+if {$unit_mode} {
+  create_clock -name clk_ports -period $clock_period
+  set_clock_uncertainty -setup 50 [get_clocks clk_ports]
+  set_clock_uncertainty -hold 20 [get_clocks clk_ports]
+  set port_clock clk_ports
+} else {
+  set port_clock clk
+}
+
+set_input_delay -clock $port_clock -max $input_max $data_inputs
+set_input_delay -clock $port_clock -min $input_min $data_inputs
+set_output_delay -clock $port_clock -max $output_max $data_outputs
+set_output_delay -clock $port_clock -min $output_min $data_outputs
 
 # The reset port gets the same budget. At the top its only readers are the
 # asynchronous pins of the synchronizer, so no path from it is timed. A unit's
 # reset port is the synchronizer's output, and once layout has built its tree
 # recovery and removal from it are timed like any input.
-set_input_delay -clock clk -max $input_max $reset_port
-set_input_delay -clock clk -min $input_min $reset_port
+set_input_delay -clock $port_clock -max $input_max $reset_port
+set_input_delay -clock $port_clock -min $input_min $reset_port
 if {!$unit_mode || !$reset_timed} {
   set_false_path -from $reset_port
 }
