@@ -40,30 +40,28 @@ if {$unit_mode} {
 set input_min 20
 set output_min 20
 
-# A unit's neighbours hang on the same clock tree, so its port delays are
-# counted from a virtual clock that layout gives the latency of this unit's
-# tree. Against the ideal clock every input would need some 150 ps of hold
-# buffers at the fast corner, which the whole design does not have.
+# A unit's neighbours hang on the same clock tree, so its port delays count
+# from the clock's arrival at one of its own registers. Once layout has built
+# the tree this follows the tree at each corner. Against the ideal clock every
+# input would need up to 160 ps of hold buffers at the fast corner, which the
+# whole design does not have. Before the tree the arrival is zero.
 if {$unit_mode} {
-  create_clock -name clk_ports -period $clock_period
-  set_clock_uncertainty -setup 50 [get_clocks clk_ports]
-  set_clock_uncertainty -hold 20 [get_clocks clk_ports]
-  set port_clock clk_ports
+  set port_reference [list -reference_pin [lindex [all_registers -clock_pins] 0]]
 } else {
-  set port_clock clk
+  set port_reference {}
 }
 
-set_input_delay -clock $port_clock -max $input_max $data_inputs
-set_input_delay -clock $port_clock -min $input_min $data_inputs
-set_output_delay -clock $port_clock -max $output_max $data_outputs
-set_output_delay -clock $port_clock -min $output_min $data_outputs
+set_input_delay -clock clk {*}$port_reference -max $input_max $data_inputs
+set_input_delay -clock clk {*}$port_reference -min $input_min $data_inputs
+set_output_delay -clock clk {*}$port_reference -max $output_max $data_outputs
+set_output_delay -clock clk {*}$port_reference -min $output_min $data_outputs
 
 # The reset port gets the same budget. At the top its only readers are the
 # asynchronous pins of the synchronizer, so no path from it is timed. A unit's
 # reset port is the synchronizer's output, and once layout has built its tree
 # recovery and removal from it are timed like any input.
-set_input_delay -clock $port_clock -max $input_max $reset_port
-set_input_delay -clock $port_clock -min $input_min $reset_port
+set_input_delay -clock clk {*}$port_reference -max $input_max $reset_port
+set_input_delay -clock clk {*}$port_reference -min $input_min $reset_port
 if {!$unit_mode || !$reset_timed} {
   set_false_path -from $reset_port
 }
