@@ -117,6 +117,12 @@ V bursts are issued. At most two entries are held between K and V, so up to
 six pages of block-table lookahead are in flight. When a beat arrives, every
 entry waiting on it takes its frame in the same cycle.
 
+The K and V sides read registered copies of the entries at their pointers,
+and the K side's valid flag and its lead over V are registers too, so the
+read request starts at flops. A copy reloads when its pointer moves and on
+every conversion write, with a write to its own slot taken in the same cycle.
+The copies add no cycle to the issue order.
+
 K and V follow K(0), K(1), V(0), K(2), V(1) and so on. V goes next when K is
 two pages ahead of V or when the last page's K is out. An address fault is
 raised when the K of the faulting page is next, so the reads before it

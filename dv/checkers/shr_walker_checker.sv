@@ -4,33 +4,52 @@ module shr_walker_checker
 #(
     localparam int unsigned FRAME_HI_BITS = ADDR_W - 9
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   dispatch_ready,
-    input logic                                   done_valid,
-    input logic                                   rd_valid,
-    input logic                                   rd_ready,
-    input rd_req_t                                rd_req,
-    input logic                                   issue_load,
-    input rd_req_t                                issue_req,
-    input logic                                   summary_wr_valid,
-    input logic                                   summary_wr_ready,
-    input wr_beat_t                               summary_wr,
-    input logic                                   list_wr_valid,
-    input logic                                   list_wr_ready,
-    input wr_beat_t                               list_wr,
-    input logic                                   beat_valid,
-    input logic                                   beat_ready,
-    input logic                                   scan_valid,
-    input logic                                   scan_ready,
-    input logic     [     3:0]                    fq_used,
-    input logic     [     3:0]                    fq_key_lead,
-    input logic                                   fq_alloc,
-    input logic                                   fq_space,
-    input logic     [JOBS-1:0]                    hazard_valid,
-    input logic     [JOBS-1:0][FRAME_HI_BITS-1:0] hazard_frame_hi,
-    input logic                                   hazard_make,
-    input job_t                                   job
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            dispatch_ready,
+    input logic                                            done_valid,
+    input logic                                            rd_valid,
+    input logic                                            rd_ready,
+    input rd_req_t                                         rd_req,
+    input logic                                            issue_load,
+    input rd_req_t                                         issue_req,
+    input logic                                            summary_wr_valid,
+    input logic                                            summary_wr_ready,
+    input wr_beat_t                                        summary_wr,
+    input logic                                            list_wr_valid,
+    input logic                                            list_wr_ready,
+    input wr_beat_t                                        list_wr,
+    input logic                                            beat_valid,
+    input logic                                            beat_ready,
+    input logic                                            scan_valid,
+    input logic                                            scan_ready,
+    input logic     [              3:0]                    fq_used,
+    input logic     [              3:0]                    fq_key_lead,
+    input logic                                            fq_alloc,
+    input logic                                            fq_space,
+    input logic     [              3:0]                    fq_alloc_ptr,
+    input logic     [              3:0]                    fq_key_ptr,
+    input logic     [              3:0]                    fq_value_ptr,
+    input logic     [              7:0]                    fq_converted,
+    input logic     [              7:0][FRAME_HI_BITS-1:0] fq_entry_frame_hi,
+    input logic     [              7:0]                    fq_entry_fault,
+    input page_t    [              7:0]                    fq_entry_page,
+    input logic     [              7:0]                    fq_entry_last,
+    input logic     [              7:0][              4:0] fq_entry_tokens,
+    input logic                                            fq_key_valid,
+    input logic     [FRAME_HI_BITS-1:0]                    fq_key_frame_hi,
+    input logic                                            fq_key_fault,
+    input page_t                                           fq_key_page,
+    input logic                                            fq_key_last,
+    input logic     [              4:0]                    fq_key_tokens,
+    input logic     [FRAME_HI_BITS-1:0]                    fq_value_frame_hi,
+    input page_t                                           fq_value_page,
+    input logic                                            fq_value_last,
+    input logic     [              4:0]                    fq_value_tokens,
+    input logic     [         JOBS-1:0]                    hazard_valid,
+    input logic     [         JOBS-1:0][FRAME_HI_BITS-1:0] hazard_frame_hi,
+    input logic                                            hazard_make,
+    input job_t                                            job
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -114,6 +133,30 @@ module shr_walker_checker
   key_lead_bounded :
   assert property (fq_key_lead <= 4'd2);
 
+  // The registered K and V heads must equal the entries at their pointers whenever they are read.
+  logic [2:0] fq_key_slot;
+  logic [2:0] fq_value_slot;
+  assign fq_key_slot   = fq_key_ptr[2:0];
+  assign fq_value_slot = fq_value_ptr[2:0];
+
+  key_valid_matches_entries :
+  assert property (fq_key_valid == (fq_key_ptr != fq_alloc_ptr && fq_converted[fq_key_slot]));
+  key_lead_matches_pointers :
+  assert property (fq_key_lead == fq_key_ptr - fq_value_ptr);
+  key_head_matches_entry :
+  assert property (fq_key_valid |->
+                   fq_key_frame_hi == fq_entry_frame_hi[fq_key_slot] &&
+                   fq_key_fault == fq_entry_fault[fq_key_slot] &&
+                   fq_key_page == fq_entry_page[fq_key_slot] &&
+                   fq_key_last == fq_entry_last[fq_key_slot] &&
+                   fq_key_tokens == fq_entry_tokens[fq_key_slot]);
+  value_head_matches_entry :
+  assert property (fq_key_lead != '0 |->
+                   fq_value_frame_hi == fq_entry_frame_hi[fq_value_slot] &&
+                   fq_value_page == fq_entry_page[fq_value_slot] &&
+                   fq_value_last == fq_entry_last[fq_value_slot] &&
+                   fq_value_tokens == fq_entry_tokens[fq_value_slot]);
+
   // HAZARD TABLE
   always_comb begin
     summary_hazard = 1'b0;
@@ -146,31 +189,50 @@ module shr_walker_checker
 endmodule
 
 bind shr_walker shr_walker_checker u_walker_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .dispatch_ready  (walker_fe_dispatch_ready),
-    .done_valid      (walker_fe_done_valid),
-    .rd_valid        (walker_axi_rd_valid),
-    .rd_ready        (axi_walker_rd_ready),
-    .rd_req          (walker_axi_rd_req),
-    .issue_load      (u_issue.issue_load),
-    .issue_req       (u_issue.issue_req),
-    .summary_wr_valid(walker_axi_summary_wr_valid),
-    .summary_wr_ready(axi_walker_summary_wr_ready),
-    .summary_wr      (walker_axi_summary_wr),
-    .list_wr_valid   (walker_axi_list_wr_valid),
-    .list_wr_ready   (axi_walker_list_wr_ready),
-    .list_wr         (walker_axi_list_wr),
-    .beat_valid      (axi_walker_beat_valid),
-    .beat_ready      (walker_axi_beat_ready),
-    .scan_valid      (topk_walker_scan_valid),
-    .scan_ready      (walker_topk_scan_ready),
-    .fq_used         (u_frame_queue.used),
-    .fq_key_lead     (fq_key_lead),
-    .fq_alloc        (produce),
-    .fq_space        (fq_space),
-    .hazard_valid    (u_hazard.valid_q),
-    .hazard_frame_hi (hazard_frame_hi_q),
-    .hazard_make     (app_key_issue),
-    .job             (job_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dispatch_ready   (walker_fe_dispatch_ready),
+    .done_valid       (walker_fe_done_valid),
+    .rd_valid         (walker_axi_rd_valid),
+    .rd_ready         (axi_walker_rd_ready),
+    .rd_req           (walker_axi_rd_req),
+    .issue_load       (u_issue.issue_load),
+    .issue_req        (u_issue.issue_req),
+    .summary_wr_valid (walker_axi_summary_wr_valid),
+    .summary_wr_ready (axi_walker_summary_wr_ready),
+    .summary_wr       (walker_axi_summary_wr),
+    .list_wr_valid    (walker_axi_list_wr_valid),
+    .list_wr_ready    (axi_walker_list_wr_ready),
+    .list_wr          (walker_axi_list_wr),
+    .beat_valid       (axi_walker_beat_valid),
+    .beat_ready       (walker_axi_beat_ready),
+    .scan_valid       (topk_walker_scan_valid),
+    .scan_ready       (walker_topk_scan_ready),
+    .fq_used          (u_frame_queue.used),
+    .fq_key_lead      (fq_key_lead),
+    .fq_alloc         (produce),
+    .fq_space         (fq_space),
+    .fq_alloc_ptr     (u_frame_queue.alloc_ptr),
+    .fq_key_ptr       (u_frame_queue.key_ptr),
+    .fq_value_ptr     (u_frame_queue.value_ptr),
+    .fq_converted     (u_frame_queue.entry_converted),
+    .fq_entry_frame_hi(u_frame_queue.entry_frame_hi),
+    .fq_entry_fault   (u_frame_queue.entry_fault),
+    .fq_entry_page    (u_frame_queue.entry_page),
+    .fq_entry_last    (u_frame_queue.entry_last),
+    .fq_entry_tokens  (u_frame_queue.entry_tokens),
+    .fq_key_valid     (fq_key_valid),
+    .fq_key_frame_hi  (fq_key_frame_hi),
+    .fq_key_fault     (fq_key_fault),
+    .fq_key_page      (fq_key_page),
+    .fq_key_last      (fq_key_last),
+    .fq_key_tokens    (fq_key_tokens),
+    .fq_value_frame_hi(fq_value_frame_hi),
+    .fq_value_page    (fq_value_page),
+    .fq_value_last    (fq_value_last),
+    .fq_value_tokens  (fq_value_tokens),
+    .hazard_valid     (u_hazard.valid_q),
+    .hazard_frame_hi  (hazard_frame_hi_q),
+    .hazard_make      (app_key_issue),
+    .job              (job_q)
 );

@@ -57,6 +57,14 @@ module shr_walker_frame_queue
 
   typedef logic [SEQ_BITS-1:0] seq_t;
 
+  typedef struct packed {
+    logic [FRAME_HI_BITS-1:0] frame_hi;
+    logic                     fault;
+    page_t                    page;
+    logic                     last;
+    logic [4:0]               tokens;
+  } head_t;
+
   // ENTRIES
   page_t [SLOTS-1:0] entry_page;
   logic [SLOTS-1:0] entry_last;
@@ -84,6 +92,17 @@ module shr_walker_frame_queue
   logic alloc_from_line;
   logic conv_take;
   logic [PTR_BITS-1:0] used;
+  logic [PTR_BITS-1:0] key_ptr_plus;
+  logic [SLOT_BITS-1:0] value_slot_plus;
+  logic [SLOTS-1:0] converted_next;
+  logic key_valid_stay;
+  logic key_valid_move;
+  head_t key_head;
+  // The V side does not read the fault bit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_t value_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_load;
 
   function automatic logic [ENTRY_BITS-1:0] entry_of(input data_t data,
                                                      input logic [ENTRY_SELECT_BITS-1:0] select);
@@ -96,7 +115,6 @@ module shr_walker_frame_queue
   assign value_slot = value_ptr[SLOT_BITS-1:0];
   assign used = alloc_ptr - value_ptr;
   assign space = used != PTR_BITS'(SLOTS);
-  assign key_lead = key_ptr - value_ptr;
 
   // A page on the line just read takes the line's beat if it arrives now or has arrived
   assign alloc_line_seq = alloc_new_line ? issue_seq : issue_seq - seq_t'(1);
@@ -109,16 +127,68 @@ module shr_walker_frame_queue
   assign conv_take = conv_valid && conv_ready;
 
   // OUTPUT ENTRIES
-  assign key_valid = key_ptr != alloc_ptr && entry_converted[key_slot];
-  assign key_frame_hi = entry_frame_hi[key_slot];
-  assign key_fault = entry_fault[key_slot];
-  assign key_page = entry_page[key_slot];
-  assign key_last = entry_last[key_slot];
-  assign key_tokens = entry_tokens[key_slot];
-  assign value_frame_hi = entry_frame_hi[value_slot];
-  assign value_page = entry_page[value_slot];
-  assign value_last = entry_last[value_slot];
-  assign value_tokens = entry_tokens[value_slot];
+  // The K and V sides read registered copies of their head entries, and key_valid and key_lead
+  // are registered too, so the read request does not wait on a slot select. A copy reloads on
+  // every conversion write and when its pointer moves, with a write to its new slot folded in.
+  // Allocation needs no reload: a slot is allocated before its conversion, and it can be at the
+  // K pointer, or just after it, only while the K side is empty.
+  function automatic head_t head_after(input logic [SLOT_BITS-1:0] slot);
+    head_t head;
+    head.frame_hi = entry_frame_hi[slot];
+    head.fault = entry_fault[slot];
+    head.page = entry_page[slot];
+    head.last = entry_last[slot];
+    head.tokens = entry_tokens[slot];
+    if (wb_valid && wb_slot == slot) begin
+      head.frame_hi = wb_frame_hi;
+      head.fault = wb_fault;
+    end
+    return head;
+  endfunction
+
+  assign key_ptr_plus = key_ptr + PTR_BITS'(1);
+  assign value_slot_plus = value_slot + SLOT_BITS'(1);
+
+  always_comb begin
+    converted_next = entry_converted;
+    if (wb_valid) converted_next[wb_slot] = 1'b1;
+  end
+
+  assign key_valid_stay = key_ptr != alloc_ptr && converted_next[key_slot];
+  assign key_valid_move = key_ptr_plus != alloc_ptr && converted_next[key_ptr_plus[SLOT_BITS-1:0]];
+  assign head_load = wb_valid || key_done || value_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_valid <= 1'b0;
+      key_lead  <= '0;
+    end else if (clear) begin
+      key_valid <= 1'b0;
+      key_lead  <= '0;
+    end else begin
+      key_valid <= key_done ? key_valid_move : key_valid_stay;
+      if (key_done != value_done)
+        key_lead <= key_done ? key_lead + PTR_BITS'(1) : key_lead - PTR_BITS'(1);
+    end
+  end
+
+  // A copy is stale after a clear until its slot is converted.
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      key_head   <= key_done ? head_after(key_ptr_plus[SLOT_BITS-1:0]) : head_after(key_slot);
+      value_head <= value_done ? head_after(value_slot_plus) : head_after(value_slot);
+    end
+  end
+
+  assign key_frame_hi = key_head.frame_hi;
+  assign key_fault = key_head.fault;
+  assign key_page = key_head.page;
+  assign key_last = key_head.last;
+  assign key_tokens = key_head.tokens;
+  assign value_frame_hi = value_head.frame_hi;
+  assign value_page = value_head.page;
+  assign value_last = value_head.last;
+  assign value_tokens = value_head.tokens;
 
   // POINTERS AND FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
