@@ -77,12 +77,14 @@ RAM and, at node 128, the leaf in the same cycle. An operation accepted in
 cycle A steps through level L in cycle A + 1 + L for L ≤ 5, level 6 in A + 9
 and level 7 and the leaf in A + 10.
 
-Levels 0 to 5 write their entry one cycle after their step, from a register
-that holds the position and the entry. This keeps the two compares of a step
-off the enables of the level's flops. In synthesis of the whole
-design (``make synth``) that path missed 2,500 ps at level 5 by 73 ps. The
-operation register of each stage also loads on its valid alone, so the
-compares reach only its data inputs and the stage's own valid. Level 6 writes
+Levels 0 to 5 write their entry one cycle after their step. The step
+registers the position, the item, the weaker child and whether the child moves
+up, and the write cycle picks the entry from them. The registers load on the
+operation's valid alone, so the two compares of a step reach neither the
+enables of the level's flops nor a wide select in front of them. Only the
+write's own valid bit waits on them. The operation register of each stage also
+loads on its valid alone, so the compares reach only its data inputs and the
+stage's own valid. Level 6 writes
 in its step, because at a spacing of four level 5 reads it in the next
 cycle. Every compare of two entries splits the 45-bit key in three parts that
 are compared at once, since synthesis built the whole compare as one long
@@ -109,6 +111,9 @@ the heap, so no drain is needed after the last score:
 * A record takes one read and one write per page, at most four cycles, which
   the operation spacing covers. A set into a word that is not live needs no
   read and takes one cycle.
+* The page being updated (the set page, then the evicted page while clearing)
+  is held in a register of its own, so the live-flag select and the RAM
+  address start at a flop.
 * A live flag per word (128 flops) marks the words written in this job. All
   flags clear in one cycle when a job opens, and a word whose flag is clear
   counts as zero whatever the RAM holds. The flags stand in for a clearing

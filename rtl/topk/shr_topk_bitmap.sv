@@ -39,7 +39,7 @@ module shr_topk_bitmap
   logic evict;
   page_t evict_page;
 
-  page_t update_page;
+  page_t update_page;  // evict_page while clearing, else set_page
   logic [WORD_W-1:0] update_word;
   logic [BITMAP_WIDTH-1:0] update_mask;
   logic update_direct;
@@ -48,7 +48,6 @@ module shr_topk_bitmap
   logic [BITMAP_WIDTH-1:0] merged_word;
   logic update_step;
 
-  assign update_page = record_clearing ? evict_page : set_page;
   assign update_word = update_page[PAGE_W-1:BIT_W];
   assign update_mask = BITMAP_WIDTH'(1) << update_page[BIT_W-1:0];
 
@@ -81,11 +80,16 @@ module shr_topk_bitmap
     end
   end
 
+  // The page being worked on is kept in a register of its own, the set page first and the evicted
+  // page while clearing, so the live-flag select and decode start at a flop.
   always_ff @(posedge clk) begin
     if (record_valid) begin
       set_page <= record_set_page;
       evict <= record_evict;
       evict_page <= record_evict_page;
+      update_page <= record_set_page;
+    end else if (update_step) begin
+      update_page <= record_done ? set_page : evict_page;
     end
   end
 

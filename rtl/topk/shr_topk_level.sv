@@ -122,12 +122,22 @@ module shr_topk_level
       end
     end
 
+    // The candidates load on the operation's valid and the choice between them is made in the
+    // write cycle, so neither compare reaches these flops' enables or a wide select before them.
+    logic   store_use_child;
+    entry_t store_item;
+    entry_t store_child;
+
     always_ff @(posedge clk) begin
-      if (write_valid) begin
-        store_node  <= op.node;
-        store_entry <= write_entry;
+      if (op_valid) begin
+        store_node <= op.node;
+        store_item <= op.item;
+        store_child <= weaker_child;
+        store_use_child <= op.replace && replace_move;
       end
     end
+
+    assign store_entry = store_use_child ? store_child : store_item;
   end else begin : g_direct
     assign store_valid = write_valid;
     assign store_node  = op.node;
