@@ -40,7 +40,10 @@ module shr_topk_level
   logic replace_move;
 
   logic write_node;
+  // A deferred level picks its entry in the write cycle and does not read this one.
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_t write_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic walk_on;
   entry_t carry_entry;
   node_t walk_node;
