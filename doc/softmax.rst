@@ -37,7 +37,7 @@ four pages are in the unit at once:
   One setup cycle forms m_new = max(m_old, page maximum), the shift
   d = m_new − m_old (saturated at 255) and −m_new in FP32. Then one token a
   cycle goes to four lanes, one per head. Each lane is an FP32 adder (s − m_new,
-  three stages), a register and exp2 (ten stages). The register is needed
+  three stages), a register and exp2 (twelve stages). The register is needed
   because the adder rounds after its last flop and exp2 shifts its input
   before its first. The logit buffer is released with the last token's read.
 * **Staging and output.** Results land in the staging buffer. When the page is
@@ -124,7 +124,7 @@ Timing of a page
 
 With the last token of a page accepted in cycle t, the page's maximum is known
 at t + 5, setup is at t + 7, tokens issue from t + 8 to t + 23, the last
-probability lands at t + 37 and the page is offered at t + 39 when the output
+probability lands at t + 39 and the page is offered at t + 41 when the output
 register is free. The output register is handed to the next page two cycles
 after the array takes it, which V of a job's last page sees as a short wait
 after V of the page before. The running sums then take 69 cycles from one page's start
@@ -144,10 +144,10 @@ Measured figures
      - Measured by
    * - Last logit of a page to its probabilities, H = 4, one token every four
        cycles
-     - 39 cycles (budget 64)
+     - 41 cycles (budget 64)
      - ``make test-softmax-unit``
    * - Cycles V of a page waits for its probabilities in stream order, H = 4
-     - 0 on inner pages, 3 on a job's last page
+     - 0 on inner pages, 6 on a job's last page
      - ``make test-softmax-unit``
    * - Largest relative error of exp2 against 2^x over the sweep
      - 3.2e-7 (2^-21.6)

@@ -22,7 +22,7 @@ module shr_softmax
 
   localparam int unsigned MUL_LATENCY = FP32_MUL_LATENCY;
   localparam int unsigned ADD_LATENCY = FP32_ADD_LATENCY;
-  localparam int unsigned EXP2_LATENCY = 10;
+  localparam int unsigned EXP2_LATENCY = 12;
   localparam int unsigned PROB_LATENCY = ADD_LATENCY + 1 + EXP2_LATENCY;  // offset sum registered
   localparam int unsigned TOKEN_W = $clog2(TOKENS);
   localparam int unsigned HEAD_W = $clog2(HEADS);

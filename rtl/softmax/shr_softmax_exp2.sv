@@ -1,4 +1,4 @@
-// Pipelined base-2 exponential of an FP32 value by table and polynomial, ten cycles from input to result.
+// Pipelined base-2 exponential of an FP32 value by table and polynomial, twelve cycles deep.
 module shr_softmax_exp2
   import shr_pkg::*;
   import shr_exp2_table_pkg::*;
@@ -7,7 +7,7 @@ module shr_softmax_exp2
     input  logic  rst_n,
     input  logic  in_valid,   // operands load only with this
     input  fp32_t in_x,
-    output logic  out_valid,  // ten cycles after in_valid
+    output logic  out_valid,  // twelve cycles after in_valid
     output fp32_t out_result
 );
 
@@ -49,8 +49,32 @@ module shr_softmax_exp2
     SPECIAL_ZERO
   } special_e;
 
+  // T x v PIECES
+  localparam int unsigned V_W = 25;
+  localparam int unsigned T_PIECES = 4;
+  localparam int unsigned T_PIECE_W = 8;
+  localparam int unsigned V_PIECES = 3;
+  localparam int unsigned V_PIECE_W = 8;  // the top piece takes the ninth bit
+  localparam int unsigned V_TOP_W = V_W - (V_PIECES - 1) * V_PIECE_W;
+  localparam int unsigned PIECE_PRODUCT_W = T_PIECE_W + V_TOP_W;
+  localparam int unsigned ROW_W = EXP2_TABLE_W + W_W - (V_PIECES - 1) * V_PIECE_W;
+  localparam int unsigned PRODUCT_W = EXP2_TABLE_W + W_W;
+
+  function automatic logic [T_PIECE_W-1:0] table_piece(input logic [EXP2_TABLE_W-1:0] table_value,
+                                                       input int unsigned t_piece);
+    logic [T_PIECES*T_PIECE_W-1:0] padded;
+    padded = (T_PIECES * T_PIECE_W)'(table_value);
+    return padded[t_piece*T_PIECE_W+:T_PIECE_W];
+  endfunction
+
+  function automatic logic [V_TOP_W-1:0] v_piece_of(input logic [V_W-1:0] v,
+                                                    input int unsigned v_piece);
+    if (v_piece == V_PIECES - 1) return v[V_W-1:(V_PIECES-1)*V_PIECE_W];
+    return V_TOP_W'(v[v_piece*V_PIECE_W+:V_PIECE_W]);
+  endfunction
+
   // VALID CHAIN
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = 12;
   logic [STAGES:1] valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +211,8 @@ module shr_softmax_exp2
   end
 
   // STAGE 6: SQUARE
+  localparam int unsigned SQUARE_TOP_W = SQUARE_W - SQUARE_SHIFT;
+
   // The bits below the shift only carry into the kept ones.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SQUARE_W-1:0] square_s5;
@@ -196,11 +222,11 @@ module shr_softmax_exp2
       {(U_HALF_W - 1)'(0), square_cross_s5, (U_HALF_W + 1)'(0)} +
       SQUARE_W'(square_low_s5);
 
-  logic        [SQUARE_W-SQUARE_SHIFT-1:0] square_top_s6;
-  logic        [                  U_W-1:0] u_s6;
-  logic        [         EXP2_TABLE_W-1:0] table_s6;
-  logic signed [                  N_W-1:0] n_s6;
-  special_e                                special_s6;
+  logic        [SQUARE_TOP_W-1:0] square_top_s6;
+  logic        [         U_W-1:0] u_s6;
+  logic        [EXP2_TABLE_W-1:0] table_s6;
+  logic signed [         N_W-1:0] n_s6;
+  special_e                       special_s6;
 
   always_ff @(posedge clk) begin
     if (valid[5]) begin
@@ -212,114 +238,159 @@ module shr_softmax_exp2
     end
   end
 
-  // STAGE 7: w
-  logic        [         W_W-1:0] w_s7;
+  // STAGE 7: v = w - 2^30
+  // u < 2^24 and the square's top < 2^17, so w = 2^30 + v with v below 2^25.
+  logic        [         V_W-1:0] v_s7;
   logic        [EXP2_TABLE_W-1:0] table_s7;
   logic signed [         N_W-1:0] n_s7;
   special_e                       special_s7;
 
   always_ff @(posedge clk) begin
     if (valid[6]) begin
-      w_s7 <= {1'b1, (W_W - 1)'(0)} + W_W'(u_s6) + W_W'(square_top_s6);
+      v_s7 <= V_W'(u_s6) + V_W'(square_top_s6);
       table_s7 <= table_s6;
       n_s7 <= n_s6;
       special_s7 <= special_s6;
     end
   end
 
-  // STAGE 8: PARTIAL PRODUCTS OF T x w
-  localparam int unsigned T_HIGH_W = EXP2_TABLE_W - PART_W;
-  localparam int unsigned W_HIGH_W = W_W - PART_W;
-
-  logic        [T_HIGH_W+W_HIGH_W-1:0] product_high_s8;
-  logic        [  T_HIGH_W+PART_W-1:0] product_table_high_s8;
-  logic        [  PART_W+W_HIGH_W-1:0] product_w_high_s8;
-  logic        [         2*PART_W-1:0] product_low_s8;
-  logic signed [              N_W-1:0] n_s8;
-  special_e                            special_s8;
+  // STAGE 8: PIECE PRODUCTS OF T x v
+  // T is cut into four 8-bit pieces and v into three, and every piece product is registered.
+  // Wider pieces missed the clock in synthesis, with the fan-out of the operand flops counted.
+  logic        [    T_PIECES-1:0][V_PIECES-1:0][PIECE_PRODUCT_W-1:0] piece_product_s8;
+  logic        [EXP2_TABLE_W-1:0]                                    table_s8;
+  logic signed [         N_W-1:0]                                    n_s8;
+  special_e                                                          special_s8;
 
   always_ff @(posedge clk) begin
     if (valid[7]) begin
-      product_high_s8 <= table_s7[EXP2_TABLE_W-1:PART_W] * w_s7[W_W-1:PART_W];
-      product_table_high_s8 <= table_s7[EXP2_TABLE_W-1:PART_W] * w_s7[PART_W-1:0];
-      product_w_high_s8 <= table_s7[PART_W-1:0] * w_s7[W_W-1:PART_W];
-      product_low_s8 <= table_s7[PART_W-1:0] * w_s7[PART_W-1:0];
+      for (int t_piece = 0; t_piece < T_PIECES; t_piece++) begin
+        for (int v_piece = 0; v_piece < V_PIECES; v_piece++) begin
+          piece_product_s8[t_piece][v_piece] <= table_piece(table_s7, t_piece) *
+              v_piece_of(v_s7, v_piece);
+        end
+      end
+      table_s8 <= table_s7;
       n_s8 <= n_s7;
       special_s8 <= special_s7;
     end
   end
 
-  // STAGE 9: M
-  localparam int unsigned PRODUCT_W = EXP2_TABLE_W + W_W;
+  // STAGE 9: ROWS
+  // Row k is T times piece k of w, so the top row also takes T x 2^14 for the 2^30 of w.
+  logic        [V_PIECES-1:0][ROW_W-1:0] row_sum_s8;
+  logic        [V_PIECES-1:0][ROW_W-1:0] row_s9;
+  logic signed [     N_W-1:0]            n_s9;
+  special_e                              special_s9;
 
-  // The bits below the shift only carry into the kept ones.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PRODUCT_W-1:0] product_s8;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign product_s8 = {product_high_s8, (2 * PART_W)'(0)} +
-      (PRODUCT_W'(product_table_high_s8) << PART_W) +
-      (PRODUCT_W'(product_w_high_s8) << PART_W) +
-      PRODUCT_W'(product_low_s8);
-
-  logic        [M_W-1:0] m_s9;
-  logic signed [N_W-1:0] n_s9;
-  special_e              special_s9;
+  always_comb begin
+    for (int v_piece = 0; v_piece < V_PIECES; v_piece++) begin
+      row_sum_s8[v_piece] = '0;
+      for (int t_piece = 0; t_piece < T_PIECES; t_piece++) begin
+        row_sum_s8[v_piece] = row_sum_s8[v_piece] +
+            (ROW_W'(piece_product_s8[t_piece][v_piece]) << (t_piece * T_PIECE_W));
+      end
+    end
+    row_sum_s8[V_PIECES-1] = row_sum_s8[V_PIECES-1] +
+        (ROW_W'(table_s8) << (W_W - 1 - (V_PIECES - 1) * V_PIECE_W));
+  end
 
   always_ff @(posedge clk) begin
     if (valid[8]) begin
-      m_s9 <= product_s8[M_SHIFT+:M_W];
+      row_s9 <= row_sum_s8;
       n_s9 <= n_s8;
       special_s9 <= special_s8;
     end
   end
 
-  // STAGE 10: ROUND TO FP32
+  // STAGE 10: M
+  // The bits below the shift only carry into the kept ones.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] product_s9;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    product_s9 = '0;
+    for (int v_piece = 0; v_piece < V_PIECES; v_piece++) begin
+      product_s9 = product_s9 + (PRODUCT_W'(row_s9[v_piece]) << (v_piece * V_PIECE_W));
+    end
+  end
+
+  logic        [M_W-1:0] m_s10;
+  logic signed [N_W-1:0] n_s10;
+  special_e              special_s10;
+
+  always_ff @(posedge clk) begin
+    if (valid[9]) begin
+      m_s10 <= product_s9[M_SHIFT+:M_W];
+      n_s10 <= n_s9;
+      special_s10 <= special_s9;
+    end
+  end
+
+  // STAGE 11: ROUNDING DECISION
   // M lies in [2^30, 2^32), so its leading one is bit 31 or bit 30.
   localparam int unsigned LOW_W = M_W - SIG_W;
 
-  logic                       top_s9;
-  logic        [   SIG_W-1:0] significand_s9;
-  logic        [   LOW_W-1:0] low_s9;
-  logic                       guard_s9;
-  logic                       sticky_s9;
-  logic                       round_up_s9;
-  logic        [     SIG_W:0] rounded_s9;
-  logic signed [BIASED_W-1:0] biased_s9;
-  fp32_t                      result_s9;
+  logic             top_s10;
+  logic [SIG_W-1:0] significand_s10;
+  logic [LOW_W-1:0] low_s10;
+  logic             guard_s10;
+  logic             sticky_s10;
 
   always_comb begin
-    top_s9 = m_s9[M_W-1];
-    if (top_s9) begin
-      significand_s9 = m_s9[M_W-1-:SIG_W];
-      low_s9 = m_s9[LOW_W-1:0];
+    top_s10 = m_s10[M_W-1];
+    if (top_s10) begin
+      significand_s10 = m_s10[M_W-1-:SIG_W];
+      low_s10 = m_s10[LOW_W-1:0];
     end else begin
-      significand_s9 = m_s9[M_W-2-:SIG_W];
-      low_s9 = {m_s9[LOW_W-2:0], 1'b0};
+      significand_s10 = m_s10[M_W-2-:SIG_W];
+      low_s10 = {m_s10[LOW_W-2:0], 1'b0};
     end
-    guard_s9 = low_s9[LOW_W-1];
-    sticky_s9 = low_s9[LOW_W-2:0] != '0;
-    round_up_s9 = guard_s9 && (sticky_s9 || significand_s9[0]);
-    rounded_s9 = {1'b0, significand_s9} + (SIG_W + 1)'(round_up_s9);
-    biased_s9 = BIASED_W'(n_s9) + BIASED_W'(BIAS) + BIASED_W'(top_s9) +
-        BIASED_W'(rounded_s9[SIG_W]);
-    case (special_s9)
-      SPECIAL_NAN:  result_s9 = FP32_QNAN;
-      SPECIAL_INF:  result_s9 = {1'b0, EXP_MAX, FRAC_W'(0)};
-      SPECIAL_ZERO: result_s9 = '0;
+    guard_s10  = low_s10[LOW_W-1];
+    sticky_s10 = low_s10[LOW_W-2:0] != '0;
+  end
+
+  logic        [   SIG_W-1:0] significand_s11;
+  logic                       round_up_s11;
+  logic signed [BIASED_W-1:0] biased_s11;  // before a carry out of the rounding
+  special_e                   special_s11;
+
+  always_ff @(posedge clk) begin
+    if (valid[10]) begin
+      significand_s11 <= significand_s10;
+      round_up_s11 <= guard_s10 && (sticky_s10 || significand_s10[0]);
+      biased_s11 <= BIASED_W'(n_s10) + BIASED_W'(BIAS) + BIASED_W'(top_s10);
+      special_s11 <= special_s10;
+    end
+  end
+
+  // STAGE 12: ROUND TO FP32
+  logic        [     SIG_W:0] rounded_s11;
+  logic signed [BIASED_W-1:0] rounded_biased_s11;
+  fp32_t                      result_s11;
+
+  always_comb begin
+    rounded_s11 = {1'b0, significand_s11} + (SIG_W + 1)'(round_up_s11);
+    rounded_biased_s11 = biased_s11 + BIASED_W'(rounded_s11[SIG_W]);
+    case (special_s11)
+      SPECIAL_NAN:  result_s11 = FP32_QNAN;
+      SPECIAL_INF:  result_s11 = {1'b0, EXP_MAX, FRAC_W'(0)};
+      SPECIAL_ZERO: result_s11 = '0;
       default: begin
-        if (biased_s9 <= 0) result_s9 = '0;
-        else if (biased_s9 >= $signed(BIASED_W'(EXP_MAX))) result_s9 = {1'b0, EXP_MAX, FRAC_W'(0)};
+        if (rounded_biased_s11 <= 0) result_s11 = '0;
+        else if (rounded_biased_s11 >= $signed(BIASED_W'(EXP_MAX)))
+          result_s11 = {1'b0, EXP_MAX, FRAC_W'(0)};
         // a carry out of the significand leaves it at zero, which is 1.0 at the new exponent
         else
-          result_s9 = {1'b0, biased_s9[EXP_W-1:0], rounded_s9[FRAC_W-1:0]};
+          result_s11 = {1'b0, rounded_biased_s11[EXP_W-1:0], rounded_s11[FRAC_W-1:0]};
       end
     endcase
   end
 
   always_ff @(posedge clk) begin
-    if (valid[9]) begin
-      out_result <= result_s9;
+    if (valid[11]) begin
+      out_result <= result_s11;
     end
   end
 

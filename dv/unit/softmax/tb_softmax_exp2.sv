@@ -2,7 +2,7 @@
 module tb_softmax_exp2;
   import shr_pkg::*;
 
-  localparam int unsigned LATENCY = 10;
+  localparam int unsigned LATENCY = 12;
   localparam int unsigned MAX_VECTORS = 600000;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam real ERROR_LIMIT = 1.0 / 1048576.0;  // 2^-20
