@@ -219,27 +219,35 @@ module shr_fp32_add
   end
 
   // STAGE 3: PACK
+  // The range tests of a long shift compare the zero count with the exponent, so they do not wait
+  // for the shift or the exponent difference. A long shift never overflows, as it moves by three
+  // places or more.
   logic long_shift_s2;
+  logic long_underflow_s2;
   logic [FRAC_W-1:0] frac_s2;
+  logic signed [NORM_EXP_W-1:0] short_final_exp_s2;
   logic signed [NORM_EXP_W-1:0] final_exp_s2;
 
   always_comb begin
     long_shift_s2 = magnitude_s2[SUM_W-1-:3] == '0;
+    long_underflow_s2 = {{(EXP_W - LZ_W) {1'b0}}, leading_zeros_s2} > exp_s2;
+    short_final_exp_s2 = round_up_s2 && frac_up_s2[FRAC_W] ? short_exp_up_s2 : short_exp_s2;
     if (long_shift_s2) begin
       frac_s2 = long_s2[SUM_W-2-:FRAC_W];
       final_exp_s2 = long_exp_s2;
     end else if (round_up_s2) begin
       frac_s2 = frac_up_s2[FRAC_W-1:0];
-      final_exp_s2 = frac_up_s2[FRAC_W] ? short_exp_up_s2 : short_exp_s2;
+      final_exp_s2 = short_final_exp_s2;
     end else begin
       frac_s2 = short_s2[SUM_W-2-:FRAC_W];
-      final_exp_s2 = short_exp_s2;
+      final_exp_s2 = short_final_exp_s2;
     end
     if (nan_s2) out_sum = FP32_QNAN;
     else if (inf_s2) out_sum = {inf_sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
-    else if (!long_s2[SUM_W-1]) out_sum = {zero_sign_s2, 31'd0};
-    else if (final_exp_s2 <= 0) out_sum = {sign_s2, 31'd0};
-    else if (final_exp_s2 >= $signed({2'b00, EXP_MAX}))
+    else if (magnitude_s2 == '0) out_sum = {zero_sign_s2, 31'd0};
+    else if (long_shift_s2 ? long_underflow_s2 : short_final_exp_s2 <= 0)
+      out_sum = {sign_s2, 31'd0};
+    else if (!long_shift_s2 && short_final_exp_s2 >= $signed({2'b00, EXP_MAX}))
       out_sum = {sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
     else out_sum = {sign_s2, final_exp_s2[EXP_W-1:0], frac_s2};
   end
