@@ -205,7 +205,10 @@ module shr_fp32_add
 
   // STAGE 3: LONG SHIFT
   logic [LZ_W-1:0] leading_zeros_s2;
+  // The leading one and the bits below the fraction are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] long_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [NORM_EXP_W-1:0] long_exp_s2;
 
   always_comb begin
@@ -226,7 +229,10 @@ module shr_fp32_add
   logic long_underflow_s2;
   logic [FRAC_W-1:0] frac_s2;
   logic signed [NORM_EXP_W-1:0] short_final_exp_s2;
+  // Only the low bits are packed, as the range tests read the wider exponents before the pick.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [NORM_EXP_W-1:0] final_exp_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     long_shift_s2 = magnitude_s2[SUM_W-1-:3] == '0;
