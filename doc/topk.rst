@@ -86,7 +86,9 @@ write's own valid bit waits on them. The operation register of each stage also
 loads on its valid alone, so the compares reach only its data inputs and the
 stage's own valid. Level 6 writes
 in its step, because at a spacing of four level 5 reads it in the next
-cycle. Every compare of two entries splits the 45-bit key in three parts that
+cycle. Its second child comes straight from the RAM in the step, so the first
+child is compared with the item when it is read, one cycle earlier, and the
+step compares the second child with the first and with the item side by side. Every compare of two entries splits the 45-bit key in three parts that
 are compared at once, since synthesis built the whole compare as one long
 carry chain.
 

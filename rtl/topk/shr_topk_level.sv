@@ -3,9 +3,10 @@ module shr_topk_level
   import shr_pkg::*;
   import shr_topk_pkg::*;
 #(
-    parameter  int unsigned LEVEL       = 0,
-    parameter  bit          DEFER_WRITE = 1'b1,
-    localparam int unsigned NODES       = 2 ** LEVEL
+    parameter  int unsigned LEVEL        = 0,
+    parameter  bit          DEFER_WRITE  = 1'b1,
+    parameter  bit          EARLY_CHILD0 = 1'b0,
+    localparam int unsigned NODES        = 2 ** LEVEL
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,10 @@ module shr_topk_level
 
     output node_t        child_node,
     input  entry_t [1:0] child_entries,
+    // Child 0 ranks below the item, read only with EARLY_CHILD0.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         child0_below,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // A level reads only the index bits of the node below it, and the root reads none.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -75,7 +80,15 @@ module shr_topk_level
   assign at_target = op.target_level == LEVEL_W'(LEVEL);
   assign toward_right = op.path[NODE_W-2-LEVEL];
   assign insert_swap = entry_below(op.item, own_entry);
-  assign replace_move = has_child0 && entry_below(weaker_child, op.item);
+  if (EARLY_CHILD0) begin : g_early_child0
+    // Child 0 was compared with the item a cycle before, so the late child 1 meets two compares
+    // side by side instead of two in a row.
+    logic child1_below;
+    assign child1_below = entry_below(child_entries[1], op.item);
+    assign replace_move = has_child0 && (pick_child1 ? child1_below : child0_below);
+  end else begin : g_child_compare
+    assign replace_move = has_child0 && entry_below(weaker_child, op.item);
+  end
 
   always_comb begin
     write_node = 1'b0;

@@ -24,6 +24,7 @@ module shr_topk_tail
   heap_op_t step_op;
   entry_t child0;
   entry_t child1;
+  logic child0_below;  // child 0 ranks below the item, compared as it arrives
   logic [RAM_ADDR_W-1:0] pair_base;
 
   logic ram_read0;
@@ -51,6 +52,7 @@ module shr_topk_tail
     if (op_valid) fetch_op <= op;
     if (fetch_valid) step_op <= fetch_op;
     if (fetch_valid) child0 <= ram_read_entry;
+    if (fetch_valid) child0_below <= entry_below(ram_read_entry, fetch_op.item);
     if (step_valid) child1 <= ram_read_entry;
   end
 
@@ -70,8 +72,9 @@ module shr_topk_tail
   /* verilator lint_on UNUSEDSIGNAL */
 
   shr_topk_level #(
-      .LEVEL      (6),
-      .DEFER_WRITE(1'b0)
+      .LEVEL       (6),
+      .DEFER_WRITE (1'b0),
+      .EARLY_CHILD0(1'b1)
   ) u_level6 (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -79,6 +82,7 @@ module shr_topk_tail
       .op           (step_op),
       .child_node   (level6_child_node),
       .child_entries({ram_read_entry, child0}),
+      .child0_below (child0_below),
       .read_node    (read_node),
       .read_entries (read_entries),
       .next_valid   (level7_valid),
