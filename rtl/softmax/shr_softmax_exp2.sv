@@ -57,7 +57,9 @@ module shr_softmax_exp2
   localparam int unsigned V_PIECE_W = 8;  // the top piece takes the ninth bit
   localparam int unsigned V_TOP_W = V_W - (V_PIECES - 1) * V_PIECE_W;
   localparam int unsigned PIECE_PRODUCT_W = T_PIECE_W + V_TOP_W;
-  localparam int unsigned ROW_W = EXP2_TABLE_W + W_W - (V_PIECES - 1) * V_PIECE_W;
+  localparam int unsigned TOP_OFFSET = (V_PIECES - 1) * V_PIECE_W;
+  localparam int unsigned LOW_ROW_W = EXP2_TABLE_W + TOP_OFFSET;
+  localparam int unsigned ROW_W = EXP2_TABLE_W + W_W - TOP_OFFSET;
   localparam int unsigned PRODUCT_W = EXP2_TABLE_W + W_W;
 
   function automatic logic [T_PIECE_W-1:0] table_piece(input logic [EXP2_TABLE_W-1:0] table_value,
@@ -277,27 +279,34 @@ module shr_softmax_exp2
   end
 
   // STAGE 9: ROWS
-  // Row k is T times piece k of w, so the top row also takes T x 2^14 for the 2^30 of w.
-  logic        [V_PIECES-1:0][ROW_W-1:0] row_sum_s8;
-  logic        [V_PIECES-1:0][ROW_W-1:0] row_s9;
-  logic signed [     N_W-1:0]            n_s9;
-  special_e                              special_s9;
+  // The low row is T times the low pieces of v. The top row is T times the top piece of w, so it
+  // also takes T x 2^14 for the 2^30 of w.
+  logic        [LOW_ROW_W-1:0] low_row_sum_s8;
+  logic        [    ROW_W-1:0] top_row_sum_s8;
+  logic        [LOW_ROW_W-1:0] low_row_s9;
+  logic        [    ROW_W-1:0] top_row_s9;
+  logic signed [      N_W-1:0] n_s9;
+  special_e                    special_s9;
 
   always_comb begin
-    for (int v_piece = 0; v_piece < V_PIECES; v_piece++) begin
-      row_sum_s8[v_piece] = '0;
+    low_row_sum_s8 = '0;
+    for (int v_piece = 0; v_piece < V_PIECES - 1; v_piece++) begin
       for (int t_piece = 0; t_piece < T_PIECES; t_piece++) begin
-        row_sum_s8[v_piece] = row_sum_s8[v_piece] +
-            (ROW_W'(piece_product_s8[t_piece][v_piece]) << (t_piece * T_PIECE_W));
+        low_row_sum_s8 = low_row_sum_s8 + (LOW_ROW_W'(piece_product_s8[t_piece][v_piece]) <<
+                                           (t_piece * T_PIECE_W + v_piece * V_PIECE_W));
       end
     end
-    row_sum_s8[V_PIECES-1] = row_sum_s8[V_PIECES-1] +
-        (ROW_W'(table_s8) << (W_W - 1 - (V_PIECES - 1) * V_PIECE_W));
+    top_row_sum_s8 = ROW_W'(table_s8) << (W_W - 1 - TOP_OFFSET);
+    for (int t_piece = 0; t_piece < T_PIECES; t_piece++) begin
+      top_row_sum_s8 = top_row_sum_s8 +
+          (ROW_W'(piece_product_s8[t_piece][V_PIECES-1]) << (t_piece * T_PIECE_W));
+    end
   end
 
   always_ff @(posedge clk) begin
     if (valid[8]) begin
-      row_s9 <= row_sum_s8;
+      low_row_s9 <= low_row_sum_s8;
+      top_row_s9 <= top_row_sum_s8;
       n_s9 <= n_s8;
       special_s9 <= special_s8;
     end
@@ -309,12 +318,7 @@ module shr_softmax_exp2
   logic [PRODUCT_W-1:0] product_s9;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    product_s9 = '0;
-    for (int v_piece = 0; v_piece < V_PIECES; v_piece++) begin
-      product_s9 = product_s9 + (PRODUCT_W'(row_s9[v_piece]) << (v_piece * V_PIECE_W));
-    end
-  end
+  assign product_s9 = PRODUCT_W'(low_row_s9) + (PRODUCT_W'(top_row_s9) << TOP_OFFSET);
 
   logic        [M_W-1:0] m_s10;
   logic signed [N_W-1:0] n_s10;
