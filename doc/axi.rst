@@ -127,7 +127,8 @@ Errors
   while this unit is asleep takes effect. When a read and a write failure are
   seen in the same cycle, the read gives the event and the write failure is
   not reported. ``addr`` is the burst address, ``source`` the class or the
-  client number, and ``job`` the slot's job for a read and 0 for a write.
+  client number, and ``job`` the slot's job for a read and the burst's job for
+  a write.
 * Busy covers the cycle before every event (see Busy), so the event never
   stays high under a stopped clock.
 
@@ -136,9 +137,9 @@ Write path
 
 A client is chosen round robin among those with a valid first beat, once the
 previous burst has passed its last beat to the W queue. Choosing it pushes its
-address and length into a two-entry AW queue and its client number and address
-into an eight-entry route queue, so AW reaches the port no later than the first
-W beat and at most eight bursts are awaiting B. The chosen client's ready is
+address and length into a two-entry AW queue and its client number, job and
+address into an eight-entry route queue, so AW reaches the port no later than
+the first W beat and at most eight bursts are awaiting B. The chosen client's ready is
 then high while the three-entry W queue has room, and every beat goes out with
 all strobes set. Each write uses ID 0, so B responses return in AW order. Each
 B pops the route queue and pulses the client's ``b_valid`` with ``bresp`` one
@@ -191,8 +192,6 @@ Decisions the specification left open
 * A descriptor read error marks its beat and gives an error event, but gives no
   walker notice and does not enter any job's error status.
 * Classes outside the table above go to the multiply array.
-* An error event cannot name the job of a write because ``wr_beat_t`` carries
-  none. ``ERR_INFO.JOB`` reads 0 for write errors.
 * ``m_axi_bid`` and ``m_axi_rlast`` are not used. Bursts are counted by their
   length.
 

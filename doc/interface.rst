@@ -204,8 +204,9 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x058
      - ``ERR_INFO``
      - RW
-     - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (job tag of
-       a read, 0 for a write), [11:8] ``SOURCE``: read class or write client
+     - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (tag of
+       the job that issued the failing read or write, undefined for a
+       descriptor read), [11:8] ``SOURCE``: read class or write client
        (tables below). Any write clears the capture so that the next failure
        is recorded
    * - 0x05C
@@ -249,7 +250,10 @@ descriptor ring is empty when ``DESC_HEAD`` equals ``DESC_TAIL``. Software
 posts a descriptor by writing it to memory and then writing the new tail, and
 must leave one entry free, so at most ``DESC_SIZE`` − 1 descriptors are
 posted. The block holds up to four jobs in flight in its job table, each with a
-tag from 0 to 3, and prefetches up to two descriptors past them.
+tag from 0 to 3, and prefetches up to two descriptors past them. Tags are
+given in turn: the first job taken into the job table after reset gets tag 0,
+the next tag 1, and so on modulo 4. A job that fails validation takes a tag
+like any other, and a descriptor discarded at a halt takes none.
 ``DESC_HEAD`` advances when a descriptor is taken into the job table, so an
 entry before ``DESC_HEAD`` can be reused.
 
@@ -492,7 +496,8 @@ first in issue order. A page-list write error ends the job in the same way with
 its own status. An output or summary write error ends the job with its write
 status. An address fault ends the job with ``ADDRESS_FAULT`` unless a read
 issued before it failed. Other jobs in flight are not affected. Every error is
-recorded in the error capture registers if they hold no earlier error.
+recorded in the error capture registers if they hold no earlier error, with
+the tag of the job that issued the failing read or write in ``ERR_INFO.JOB``.
 
 A descriptor read error and a completion write error are fatal. The block
 stops fetching and dispatching, discards prefetched descriptors that were not
@@ -501,7 +506,8 @@ taken. Jobs already in the job table run to completion and write their records.
 When none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
 completion slot. A failed completion slot is counted in ``COMP_TAIL`` like a
-written one, but raises neither ``DONE`` nor ``ERROR``. ``FATAL_INFO`` keeps
+written one, but raises neither ``DONE`` nor ``ERROR``. When the capture was
+empty, ``ERR_INFO.JOB`` then holds the tag of the job whose record failed. ``FATAL_INFO`` keeps
 the first failure of a halt, and the halt completes only when no descriptor
 read is outstanding either. Software clears ``FATAL`` and writes ``ENABLE`` = 1,
 and fetching resumes at ``DESC_HEAD``. A write of ``ENABLE`` = 1 while a halt

@@ -436,7 +436,7 @@ reading:
 * An address fault or a validation failure is not a failing response, so
   it leaves the capture registers empty.
 * For a read, ``ERR_ADDR`` may name the failing beat or its burst. For a
-  write it names the burst's AW address, and ``ERR_INFO.JOB`` is 0.
+  write it names the burst's AW address.
 * The specification does not state the depth of the job table. The tests
   take four from the two-bit ``ERR_INFO.JOB`` field.
 * With a completion write failing, a job whose table entry frees on that

@@ -280,8 +280,8 @@ module shr_axi_checker
       r_error, 2
   ) |-> axi_fe_err.write && axi_fe_err.resp == $past(
       m_axi_bresp, 2
-  ) && axi_fe_err.job == '0)
-  else $error("write failure reported with the wrong kind, response or job");
+  ))
+  else $error("write failure reported with the wrong kind or response");
 
   // OUTSTANDING IDS
   logic [ROB_SLOTS-1:0] id_outstanding;

@@ -126,6 +126,14 @@ class shr_scoreboard;
     return records.size() - completed_jobs;
   endfunction
 
+  // Tags are given in turn from reset, and the records hold the jobs in job
+  // order, so a job's tag is its place among them modulo four. -1 for a job
+  // never added.
+  function int job_tag(shr_ref_job job);
+    foreach (records[i]) if (records[i].job == job) return i % 4;
+    return -1;
+  endfunction
+
   // READS
   function bit in_ring(longint unsigned addr, longint unsigned base, longint unsigned bytes);
     return addr >= base && addr < base + bytes;

@@ -220,8 +220,8 @@ class shr_error_tests;
   endfunction
 
   // ERROR CAPTURE
-  // The job tag is left out of the comparison, as the specification does not
-  // say which tag a job gets.
+  // Reads leave the job tag out of the comparison. Writes compare it with the
+  // tag that the scoreboard gives the failing job.
   task check_read_capture(int cls, logic [1:0] resp);
     logic [31:0] low;
     logic [31:0] high;
@@ -244,8 +244,15 @@ class shr_error_tests;
     end
   endtask
 
-  task check_write_capture(int point, logic [1:0] resp);
-    env.registers.check(SHR_REG_ERR_INFO, 32'h3 | (32'(resp) << 2) | (32'(point - 1) << 8),
+  task check_write_capture(int point, logic [1:0] resp, shr_ref_job job);
+    int tag;
+    tag = env.scoreboard.job_tag(job);
+    if (tag < 0) begin
+      env.scoreboard.error("failing write's job was never rung, so its tag is unknown");
+      tag = 0;
+    end
+    env.registers.check(SHR_REG_ERR_INFO,
+                        32'h3 | (32'(resp) << 2) | (32'(tag) << 4) | (32'(point - 1) << 8),
                         32'h0000_0f3f);
     if (!ports.write_error_seen) begin
       env.scoreboard.error("no write error seen at the port for the capture check");
@@ -624,7 +631,7 @@ class shr_error_tests;
       check(ports.writes_in(failing.output_addr, 512, start) == 0, $sformatf(
             "page-list resp %0d: no output written", resp));
     end
-    check_write_capture(point, resp);
+    check_write_capture(point, resp, job);
     clear_capture();
     env.memory.write_errors.delete();
   endtask
@@ -783,7 +790,7 @@ class shr_error_tests;
     // a failed record raises neither DONE nor ERROR, a written one DONE
     wait_halt(100000);
     check_halted(32'h0001_0000 | 32'(slot), (resp == SLVERR) ? 3'b101 : 3'b100);
-    check_write_capture(SHR_WRITE_COMPLETION, resp);
+    check_write_capture(SHR_WRITE_COMPLETION, resp, jobs[0]);
     env.registers.read(SHR_REG_DESC_HEAD, data);
     head = int'(data[15:0]);
     check(head == jobs[4].desc_index || head == jobs[5].desc_index, $sformatf(

@@ -191,6 +191,7 @@ module shr_axi
   logic write_error_valid;
   resp_t write_error_resp;
   wclient_e write_error_client;
+  job_t write_error_job;
   addr_t write_error_addr;
   logic write_busy_next;
 
@@ -243,6 +244,7 @@ module shr_axi
       .write_error_valid   (write_error_valid),
       .write_error_resp    (write_error_resp),
       .write_error_client  (write_error_client),
+      .write_error_job     (write_error_job),
       .write_error_addr    (write_error_addr),
       .write_busy_next     (write_busy_next)
   );
@@ -264,7 +266,7 @@ module shr_axi
       end else if (write_error_valid) begin
         axi_fe_err.write <= 1'b1;
         axi_fe_err.resp <= write_error_resp;
-        axi_fe_err.job <= '0;
+        axi_fe_err.job <= write_error_job;
         axi_fe_err.source <= 4'(write_error_client);
         axi_fe_err.addr <= write_error_addr;
       end

@@ -39,6 +39,7 @@ module shr_axi_write
     output logic     write_error_valid,
     output resp_t    write_error_resp,
     output wclient_e write_error_client,
+    output job_t     write_error_job,
     output addr_t    write_error_addr,
     output logic     write_busy_next
 );
@@ -60,6 +61,7 @@ module shr_axi_write
 
   typedef struct packed {
     wclient_e client;
+    job_t job;
     addr_t addr;
   } route_entry_t;
 
@@ -186,8 +188,15 @@ module shr_axi_write
 
   // B ROUTING
   // One write ID, so responses come back in AW order and a queue of clients routes them.
+  route_entry_t route_push;
   route_entry_t route_head;
   logic route_valid;
+
+  assign route_push = '{
+          client: chosen,
+          job: client_write_beat[chosen].job,
+          addr: client_write_beat[chosen].addr
+      };
 
   shr_axi_queue #(
       .WIDTH($bits(route_entry_t)),
@@ -198,7 +207,7 @@ module shr_axi_write
       .rst_n     (rst_n),
       .push_valid(choose),
       .push_lane (1'b1),
-      .push_data (route_entry_t'{client: chosen, addr: client_write_beat[chosen].addr}),
+      .push_data (route_push),
       .pop_valid (route_valid),
       .pop_ready (route_pop),
       .pop_data  (route_head),
@@ -225,6 +234,7 @@ module shr_axi_write
       write_client_b_resp <= m_axi_bresp;
       write_error_resp <= m_axi_bresp;
       write_error_client <= route_head.client;
+      write_error_job <= route_head.job;
       write_error_addr <= route_head.addr;
     end
   end

@@ -171,11 +171,12 @@ package shr_pkg;
   } stream_t;
 
   // WRITE BEAT
-  // addr and len are held for every beat of a burst; last ends it.
+  // addr, len and job are held for every beat of a burst; last ends it.
   typedef struct packed {
     addr_t addr;
-    len_t len;
-    logic last;
+    len_t  len;
+    job_t  job;
+    logic  last;
     data_t data;
   } wr_beat_t;
 

@@ -592,6 +592,7 @@ module shr_frontend
       fe_axi_wr.addr <= {comp_base, {RING_BASE_LSB{1'b0}}} +
           {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, comp_write, {RING_BASE_LSB{1'b0}}};
       fe_axi_wr.len <= '0;
+      fe_axi_wr.job <= job_write;
       fe_axi_wr.last <= 1'b1;
       fe_axi_wr.data <= record_data;
     end

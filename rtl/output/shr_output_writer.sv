@@ -156,6 +156,7 @@ module shr_output_writer
     if (issue && issue_chunk == '0) begin
       output_axi_wr.addr <= output_addr_q + addr_t'({beat_head, 8'h00});
       output_axi_wr.len  <= BURST_LEN;
+      output_axi_wr.job  <= job_q;
       output_axi_wr.last <= beat_group == GROUP_W'(GROUPS - 1);
     end
   end

@@ -600,6 +600,7 @@ module shr_walker
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (list_start),
+      .job        (job_q),
       .base       (params_q.page_list_addr),
       .stop       (abort_q),
       .page_valid (produce && params_q.page_list),

@@ -42,6 +42,7 @@ module shr_walker_merge
   logic sending;
   logic [BEAT_BITS-1:0] send_beat;
   addr_t send_addr;
+  job_t send_job;
 
   logic is_key;
   logic is_summary;
@@ -139,10 +140,12 @@ module shr_walker_merge
   always_ff @(posedge clk) begin
     if (start_write) begin
       send_addr <= {hazard_frame_hi[beat.tag.job] + FRAME_HI_BITS'(SUMMARY_UNITS), 9'd0};
+      send_job  <= beat.tag.job;
     end
     if (wr_load) begin
       wr.addr <= send_addr;
       wr.len  <= len_t'(SUMMARY_BEATS - 1);
+      wr.job  <= send_job;
       wr.last <= send_beat == BEAT_BITS'(SUMMARY_BEATS - 1);
       wr.data <= summary[send_beat];
     end

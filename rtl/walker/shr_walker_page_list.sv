@@ -5,6 +5,7 @@ module shr_walker_page_list
     input logic  clk,
     input logic  rst_n,
     input logic  start,
+    input job_t  job,
     input addr_t base,
     input logic  stop,   // job ended early, the open beat is dropped
 
@@ -92,6 +93,7 @@ module shr_walker_page_list
         next_addr <= next_addr + addr_t'(BEAT_BYTES);
         wr.addr <= next_addr;
         wr.len <= '0;
+        wr.job <= job;
         wr.last <= 1'b1;
         wr.data <= assembly;
       end

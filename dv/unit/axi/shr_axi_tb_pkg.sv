@@ -130,6 +130,7 @@ package shr_axi_tb_pkg;
     wclient_e client;
     addr_t addr;
     int unsigned len;
+    job_t job;
     data_t beats[$];
   } write_burst_t;
 
@@ -472,7 +473,7 @@ package shr_axi_tb_pkg;
             write_event = '{
                 write: 1'b1,
                 resp: vif.m_axi_bresp,
-                job: '0,
+                job: burst.job,
                 source: 4'(burst.client),
                 addr: burst.addr
             };
@@ -502,6 +503,7 @@ package shr_axi_tb_pkg;
         client_burst[client].client = client;
         client_burst[client].addr = beat.addr;
         client_burst[client].len = beat.len;
+        client_burst[client].job = beat.job;
         client_burst[client].beats.delete();
         client_busy = client;
       end
@@ -830,6 +832,7 @@ package shr_axi_tb_pkg;
             len = $urandom_range(BURST_MAX - 1, 0);
             beat.len = len_t'(len);
             beat.addr = pool.pick(len);
+            beat.job = job_t'($urandom());
             beat_index = 0;
             beat.last = len == 0;
             beat.data = {16{$urandom()}};

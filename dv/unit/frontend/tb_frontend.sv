@@ -511,6 +511,8 @@ module tb_frontend;
           check_eq(field(
                    words[HDR_COMP_W_STATUS], HDR_COMP_DESC_INDEX_MASK, HDR_COMP_DESC_INDEX_SHIFT),
                    job.index, $sformatf("record %0d descriptor index", records_seen));
+          check_eq(fe_axi_wr.job, records_seen % JOBS, $sformatf("record %0d job tag", records_seen
+                   ));
           check_eq(field(words[HDR_COMP_W_PAGES], HDR_COMP_PAGES_MASK, HDR_COMP_PAGES_SHIFT),
                    (job.status == 0 && job.desc.opcode == HDR_OP_ATTEND) ? selected_pages(job.desc
                    ) : 0, $sformatf("record %0d pages", records_seen));

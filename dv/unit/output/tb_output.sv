@@ -277,6 +277,17 @@ module tb_output;
         end else begin
           passed++;
         end
+
+        // the tag names the job whose output buffer holds the write
+        if (output_axi_wr.addr < fe_all_job_params[output_axi_wr.job].output_addr ||
+            output_axi_wr.addr >= fe_all_job_params[output_axi_wr.job].output_addr + 1024) begin
+          fail($sformatf(
+               "write at %h carries tag %0d, whose output is at %h",
+               output_axi_wr.addr,
+               output_axi_wr.job,
+               fe_all_job_params[output_axi_wr.job].output_addr
+               ));
+        end
         for (int unsigned lane = 0; lane < GROUP_CHANNELS; lane++) begin
           if (output_axi_wr.data[16*lane+:16] !== expected.data[16*lane+:16]) begin
             fail($sformatf(

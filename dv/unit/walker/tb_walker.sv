@@ -522,6 +522,10 @@ module tb_walker;
         summary_beats.push_back('{0, walker_axi_summary_wr.addr, summary_beats.size(),
                                 walker_axi_summary_wr.data});
         if (walker_axi_summary_wr.len != 3'd7) fail("summary write burst is not 8 beats");
+        if (expect_summary_jobs.size() != 0 &&
+            walker_axi_summary_wr.job != job_t'(expect_summary_jobs[0] % JOBS)) begin
+          fail("summary write carries another job's tag");
+        end
         if (walker_axi_summary_wr.last != (summary_beats.size() == 8)) begin
           fail("summary write last flag misplaced");
         end
@@ -643,6 +647,9 @@ module tb_walker;
     if (job < 0) begin
       fail($sformatf("page-list write to %h belongs to no job", walker_axi_list_wr.addr));
       return;
+    end
+    if (walker_axi_list_wr.job != job_t'(job % JOBS)) begin
+      fail("page-list write carries another job's tag");
     end
     got_list.push_back('{job, walker_axi_list_wr.addr, 0, walker_axi_list_wr.data});
     b = '{default: '0};
