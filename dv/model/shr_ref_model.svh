@@ -220,8 +220,15 @@ class shr_ref_model;
         add_read(job, frame_addr(d.pool, job.frames[page]) + 8192, 8, SHR_CLASS_SUMMARY, page);
       end
     end
+    // With every page selected, pass 2 needs nothing from the query, so its
+    // reads and the page list may go out before a failing query read returns.
     if (first_failure(job, 0)) begin
       add_forced_lines(job);
+      if (job.full_select) begin
+        for (int page = 0; page < pages; page++) job.selected.push_back(page);
+        add_pass2_reads(job);
+        void'(add_page_list(job, listed));
+      end
       return;
     end
 
@@ -253,47 +260,10 @@ class shr_ref_model;
       for (int page = pages - 4; page < pages; page++) job.selected.push_back(page);
     end
 
-    // PASS 2 READS
+    // PASS 2 READS AND PAGE LIST
     first_read = job.reads.size();
-    begin
-      int previous_line;
-      previous_line = -1;
-      foreach (job.selected[i]) begin
-        int page;
-        page = job.selected[i];
-        if (page / 16 != previous_line) begin
-          add_read(job, d.block_table + 64 * (page / 16), 1, SHR_CLASS_BT_PASS2, page);
-        end
-        previous_line = page / 16;
-        job.frames[page] = 64'(image.read_word(d.block_table + 4 * page));
-        for (int part = 0; part < 8; part++) begin
-          add_read(job, frame_addr(d.pool, job.frames[page]) + 512 * part, 8, SHR_CLASS_KEY, page,
-                   2 * i);
-        end
-        if (i > 0) add_value_reads(job, i - 1);
-      end
-      add_value_reads(job, job.selected.size() - 1);
-    end
-
-    // PAGE LIST
-    if (d.page_list) begin
-      for (int beat = 0; beat < (listed + 31) / 32; beat++) begin
-        shr_line_t list_line;
-        list_line = '1;
-        for (int i = 0; i < 32; i++) begin
-          if (32 * beat + i < listed) list_line[16*i+:16] = 16'(job.selected[32*beat+i]);
-        end
-        add_write(job, d.page_list_addr + 64 * beat, 1, SHR_WRITE_PAGE_LIST, 0, '{list_line});
-        if (image.write_resp(d.page_list_addr + 64 * beat) != 2'b00) begin
-          if (list_status == 8'h00) begin
-            list_status =
-                write_status(SHR_WRITE_PAGE_LIST, image.write_resp(d.page_list_addr + 64 * beat));
-          end
-        end else begin
-          image.write_line(d.page_list_addr + 64 * beat, list_line);
-        end
-      end
-    end
+    add_pass2_reads(job);
+    list_status = add_page_list(job, listed);
 
     // a read error in pass 2 comes first in issue order
     if (first_failure(job, first_read)) return;
@@ -324,6 +294,57 @@ class shr_ref_model;
       foreach (out_lines[group])
       image.write_line(d.output_addr + 256 * head + 64 * group, out_lines[group]);
     end
+  endfunction
+
+  // K and V of the selected pages in the order K(0), K(1), V(0), ..., each
+  // page's block-table beat ahead of its K unless the previous page shares it.
+  function void add_pass2_reads(shr_ref_job job);
+    shr_descriptor d;
+    int previous_line;
+    d = job.descriptor;
+    previous_line = -1;
+    foreach (job.selected[i]) begin
+      int page;
+      page = job.selected[i];
+      if (page / 16 != previous_line) begin
+        add_read(job, d.block_table + 64 * (page / 16), 1, SHR_CLASS_BT_PASS2, page);
+      end
+      previous_line = page / 16;
+      job.frames[page] = 64'(image.read_word(d.block_table + 4 * page));
+      for (int part = 0; part < 8; part++) begin
+        add_read(job, frame_addr(d.pool, job.frames[page]) + 512 * part, 8, SHR_CLASS_KEY, page,
+                 2 * i);
+      end
+      if (i > 0) add_value_reads(job, i - 1);
+    end
+    add_value_reads(job, job.selected.size() - 1);
+  endfunction
+
+  // Page-list writes, none required yet. Returns the status of the first
+  // failing beat.
+  function logic [7:0] add_page_list(shr_ref_job job, int listed);
+    shr_descriptor d;
+    logic [7:0] list_status;
+    d = job.descriptor;
+    list_status = 8'h00;
+    if (!d.page_list) return list_status;
+    for (int beat = 0; beat < (listed + 31) / 32; beat++) begin
+      shr_line_t list_line;
+      list_line = '1;
+      for (int i = 0; i < 32; i++) begin
+        if (32 * beat + i < listed) list_line[16*i+:16] = 16'(job.selected[32*beat+i]);
+      end
+      add_write(job, d.page_list_addr + 64 * beat, 1, SHR_WRITE_PAGE_LIST, 0, '{list_line});
+      if (image.write_resp(d.page_list_addr + 64 * beat) != 2'b00) begin
+        if (list_status == 8'h00) begin
+          list_status =
+              write_status(SHR_WRITE_PAGE_LIST, image.write_resp(d.page_list_addr + 64 * beat));
+        end
+      end else begin
+        image.write_line(d.page_list_addr + 64 * beat, list_line);
+      end
+    end
+    return list_status;
   endfunction
 
   // Page 0 and the last four pages are selected whatever pass 1 finds, so their
