@@ -25,6 +25,14 @@ typedef struct {
   int cycles;
 } shr_write_delay_t;
 
+typedef enum int {
+  CHANNEL_AR,
+  CHANNEL_R,
+  CHANNEL_AW,
+  CHANNEL_W,
+  CHANNEL_B
+} shr_channel_e;
+
 class shr_axi_memory;
 
   virtual shr_axi_if vif;
@@ -35,7 +43,7 @@ class shr_axi_memory;
   int read_latency;  // cycles from AR to the first R beat
   int write_latency;  // cycles from the last W beat to B
   bit backpressure;  // random stalls on AR, R, AW, W and B
-  int stall_percent;
+  int stall_percent[5];  // per channel, in shr_channel_e order
   bit reorder;  // bursts of different IDs return in any order
   bit interleave;  // beats of different IDs interleave on R
   int aw_hold_percent;  // chance per cycle of holding awready low for a run of cycles
@@ -62,7 +70,7 @@ class shr_axi_memory;
     read_latency = 300;
     write_latency = 20;
     backpressure = 0;
-    stall_percent = 30;
+    foreach (stall_percent[i]) stall_percent[i] = 30;
     reorder = 1;
     interleave = 0;
     aw_hold_percent = 0;
@@ -90,8 +98,8 @@ class shr_axi_memory;
     write_delays.push_back(delay);
   endfunction
 
-  function bit stall();
-    return backpressure && rng.chance(stall_percent);
+  function bit stall(shr_channel_e channel);
+    return backpressure && rng.chance(stall_percent[channel]);
   endfunction
 
   task run();
@@ -134,14 +142,14 @@ class shr_axi_memory;
     take_write_response();
     offer_read_beat();
     offer_write_response();
-    ar_ready = !stall();
-    aw_ready = !stall();
+    ar_ready = !stall(CHANNEL_AR);
+    aw_ready = !stall(CHANNEL_AW);
 
     // long awready stalls let W data run ahead of its address
     if (aw_hold_cycles > 0) aw_hold_cycles--;
     else if (aw_hold_percent > 0 && rng.chance(aw_hold_percent)) aw_hold_cycles = rng.range(1, 40);
     if (aw_hold_cycles > 0) aw_ready = 0;
-    w_ready = !stall();
+    w_ready = !stall(CHANNEL_W);
     vif.arready <= ar_ready;
     vif.awready <= aw_ready;
     vif.wready  <= w_ready;
@@ -185,7 +193,7 @@ class shr_axi_memory;
   function void offer_read_beat();
     shr_read_burst eligible[$];
     if (r_valid) return;
-    if (stall()) begin
+    if (stall(CHANNEL_R)) begin
       vif.rvalid <= 1'b0;
       return;
     end
@@ -272,7 +280,7 @@ class shr_axi_memory;
 
   function void offer_write_response();
     if (b_valid) return;
-    if (responses.size() == 0 || responses[0].ready_cycle > vif.cycle || stall()) begin
+    if (responses.size() == 0 || responses[0].ready_cycle > vif.cycle || stall(CHANNEL_B)) begin
       vif.bvalid <= 1'b0;
       return;
     end
