@@ -78,27 +78,28 @@ Requirements
      - Scoreboard, and ``make check-model`` for the model's own ranking
      - ``tie_at_selection_edge``, ``nan_score``
    * - Context shorter than k plus the forced pages
-     - ``top-short-context``, ``top-random``
+     - ``top-short-context``, ``top-random``, ``top-random-mix-*``
      - ``attend_full_select``
    * - A last page holding one valid token
-     - ``top-one-token``
+     - ``top-one-token``, ``top-random-mix-*``
      - ``last_page_one_token``
    * - All scores equal
-     - ``top-equal-scores``
+     - ``top-equal-scores``, ``top-random-mix-*``
      - ``tie_at_selection_edge``
    * - An append followed at once by an attend on the same page
-     - ``top-append``
+     - ``top-append``, ``top-random-mix-*``
      - ``append_slot_0``, ``append_slot_nonzero``,
        ``append_then_read_same_frame``
    * - SLVERR mid-pass ends the job with an error status and no output
-     - ``top-errors``, ``top-read-errors``
+     - ``top-errors``, ``top-read-errors``, ``top-random-mix-*``
      - ``read_error_pass1``, ``read_error_pass2``, ``read_slverr``,
        ``read_decerr``
    * - Negative query channels
-     - ``top-negative-query``
+     - ``top-negative-query``, ``top-random-mix-*``
      - ``negative_query``
    * - Backpressure on every channel
-     - ``top-random``
+     - ``top-random``, ``top-random-mix-*`` (a stall rate of its own on each
+       channel)
      - ``ar_stalled``, ``aw_stalled``, ``w_stalled``, ``rready_low``
    * - Reset in mid-traffic and an access in the first cycle after it ends
      - ``top-reset`` (reset in pass 1, and reset with reads outstanding and a
@@ -346,6 +347,94 @@ A failing job stops issuing at a point the model cannot know, so the
 scoreboard moves a read from a failing job to the next job when both expect
 that address and the next job would otherwise miss it. A later job that skips
 such a read is therefore not flagged.
+
+Constrained-random tests
+------------------------
+
+The random tests draw every job from classes with ``rand`` fields and named
+constraint blocks, one ``randomize()`` per job and one per batch for the
+memory. K, V, summaries and the query stay on the seeded generator of the
+stimulus package, because ``randomize()`` is slow. Each class object is
+seeded from that generator, so a test's seed fixes its whole run. Every job
+is checked by the scoreboard against the reference model as in the directed
+tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Class
+     - Constraint block
+     - Draws
+   * - ``shr_job_item``
+     - ``c_opcode``
+     - Attend or append (two to one), or attend only where the test says so
+   * -
+     - ``c_heads``, ``c_topk``
+     - H = 1 to 4. k = 1 to 256, mostly small, with k = 256 one time in
+       twenty, and no more than the test's limit
+   * -
+     - ``c_length_class``, ``c_pages``, ``c_last_tokens``
+     - One of four length classes, equally likely: no longer than k + 5
+       pages, one valid token on the last page, a full last page, and at
+       least 2 (k + 5) pages. Pages up to the test's limit, or exactly the
+       pages of a given context
+   * -
+     - ``c_query``, ``c_flags``
+     - Negative query channels one time in five. Summaries random, the
+       bounds of the keys, all equal, or leaders on pages 16i.
+       ``PAGE_LIST`` and ``IRQ``
+   * -
+     - ``c_append``
+     - Append page (page 0 one time in four) and slot (slot 0 one time in
+       four), and whether an attend of the same context follows at once
+   * -
+     - ``c_error``, ``c_stream``
+     - No error, a failing read or a failing write (14 : 4 : 2), SLVERR or
+       DECERR, and the stream: for an attend the block table of either
+       pass, the query, a summary, K or V, or the output or page-list write;
+       for an append its block table, key or summary read, or its summary
+       write. The stream is one that the job's shape issues, and ``pick``
+       chooses its burst
+   * - ``shr_memory_profile``
+     - ``c_latency``
+     - Read latency 20 to 300 cycles (300 one time in three), write latency
+       1 to 80
+   * -
+     - ``c_backpressure``
+     - Stalls on or off (three to one), and with them a stall rate of 0 to
+       60% on each of AR, R, AW, W and B, and long ``awready`` stalls
+   * -
+     - ``c_read_order``
+     - R bursts reordered across IDs, and R beats interleaved
+
+An item with an error gets a context of its own. A scratch copy of the model
+predicts the job without the error and lists its bursts of the chosen stream.
+One beat of the picked burst then answers with the error, and the model's
+prediction of the job, and of every job behind it on the same context, sees
+it. Completion and descriptor errors halt the block and are left to the
+directed tests. After each batch the test reads ``ERR_INFO``: with no job
+failed ``VALID`` must be 0, otherwise ``RESP``, ``WRITE``, ``SOURCE`` and
+``JOB`` must name one of the failing jobs, with the tag that the scoreboard
+gives it and the class or write point of its status. The capture is then
+cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Jobs
+   * - ``top-random``
+     - Eight batches of one to three attends with up to 200 pages and
+       k up to 256, no errors, a memory profile each
+   * - ``top-random-mix-1``, ``top-random-mix-2``, ``top-random-mix-3``
+     - At least 40 jobs each in batches of one to four items, attends and
+       appends with up to 96 pages and k up to 64, errors injected, a memory
+       profile each batch
+   * - ``top-append-random``
+     - Its attends are drawn with the pages of their context, and each batch
+       draws a memory profile with stalls and interleaving on
 
 Errors and limits
 -----------------

@@ -227,4 +227,279 @@ package shr_stim_pkg;
     endfunction
   endclass
 
+  // JOB ITEM
+  // One randomize() draws a job's parameters and its error injection. K, V,
+  // summaries and the query stay on the seeded generator.
+  typedef enum int {
+    LENGTH_SHORT,  // no longer than k plus the forced pages
+    LENGTH_ONE_TOKEN,  // one valid token on the last page
+    LENGTH_FULL,  // last page full
+    LENGTH_LONG  // at least twice k plus the forced pages
+  } shr_length_class_e;
+
+  typedef enum int {
+    INJECT_NONE,
+    INJECT_READ,
+    INJECT_WRITE
+  } shr_inject_e;
+
+  class shr_job_item;
+
+    // LIMITS, SET BEFORE RANDOMIZE
+    int unsigned max_pages;
+    int unsigned max_topk;
+    int unsigned fixed_pages;  // 0, or the page count of a given context
+    bit allow_append;
+    bit allow_errors;
+
+    // ATTEND
+    rand bit append;
+    rand int unsigned heads;
+    rand int unsigned topk;
+    rand shr_length_class_e length_class;
+    rand int unsigned pages;
+    rand int unsigned last_tokens;
+    rand bit negative_query;
+    rand shr_summary_e profile;
+    rand bit page_list;
+    rand bit irq;
+
+    // APPEND
+    rand int unsigned append_page;
+    rand int unsigned append_slot;
+    rand bit attend_after;  // an attend on the same context at once behind it
+
+    // ERROR INJECTION
+    rand shr_inject_e inject;
+    rand bit decerr;
+    rand int unsigned stream;  // read class or write point
+    rand int unsigned pick;  // which burst of the stream, in percent of their count
+
+    int unsigned length;
+
+    function new();
+      max_pages = 96;
+      max_topk = 256;
+      fixed_pages = 0;
+      allow_append = 1;
+      allow_errors = 1;
+    endfunction
+
+    constraint c_opcode {
+      append dist {
+        0 := 2,
+        1 := 1
+      };
+      !allow_append -> !append;
+    }
+
+    constraint c_heads {heads inside {[1 : 4]};}
+
+    constraint c_topk {
+      topk inside {[1 : 256]};
+      topk <= max_topk;
+      topk dist {
+        [1 : 8] :/ 45,
+        [9 : 40] :/ 35,
+        [41 : 255] :/ 15,
+        256 := 5
+      };
+    }
+
+    constraint c_length_class {
+      length_class dist {
+        LENGTH_SHORT := 1,
+        LENGTH_ONE_TOKEN := 1,
+        LENGTH_FULL := 1,
+        LENGTH_LONG := 1
+      };
+      solve length_class before topk;
+      solve topk before pages;
+    }
+
+    constraint c_pages {
+      pages inside {[1 : max_pages]};
+      fixed_pages != 0 -> pages == fixed_pages;
+      length_class == LENGTH_SHORT -> pages <= topk + 5;
+      length_class == LENGTH_ONE_TOKEN -> pages >= 2;
+      length_class == LENGTH_LONG -> pages >= 2 * (topk + 5);
+    }
+
+    constraint c_last_tokens {
+      last_tokens inside {[1 : 16]};
+      length_class == LENGTH_ONE_TOKEN -> last_tokens == 1;
+      length_class == LENGTH_FULL -> last_tokens == 16;
+    }
+
+    constraint c_query {
+      negative_query dist {
+        0 := 4,
+        1 := 1
+      };
+      profile dist {
+        SUMMARY_RANDOM := 4,
+        SUMMARY_KEYS := 3,
+        SUMMARY_EQUAL := 1,
+        SUMMARY_LINE_LEADERS := 1
+      };
+    }
+
+    constraint c_flags {
+      page_list dist {
+        0 := 1,
+        1 := 1
+      };
+      irq dist {
+        0 := 1,
+        1 := 1
+      };
+    }
+
+    constraint c_append {
+      append_page < pages;
+      append_page dist {
+        0 := 1,
+        [1 : 8191] :/ 3
+      };
+      append_slot inside {[0 : 15]};
+      append_slot dist {
+        0 := 1,
+        [1 : 15] :/ 3
+      };
+      attend_after dist {
+        0 := 1,
+        1 := 1
+      };
+      solve pages before append_page;
+    }
+
+    constraint c_error {
+      inject dist {
+        INJECT_NONE  := 14,
+        INJECT_READ  := 4,
+        INJECT_WRITE := 2
+      };
+      !allow_errors -> inject == INJECT_NONE;
+    }
+
+    constraint c_stream {
+      inject == INJECT_NONE -> stream == 0;
+      inject == INJECT_READ && !append ->
+      stream inside {SHR_CLASS_BT_PASS1, SHR_CLASS_BT_PASS2,
+      SHR_CLASS_QUERY, SHR_CLASS_SUMMARY, SHR_CLASS_KEY, SHR_CLASS_VALUE};
+      inject == INJECT_READ && append ->
+      stream inside {SHR_CLASS_BT_APPEND, SHR_CLASS_APPEND_KEY, SHR_CLASS_APPEND_SUMMARY};
+      inject == INJECT_WRITE && !append -> stream inside {SHR_WRITE_OUTPUT, SHR_WRITE_PAGE_LIST};
+      inject == INJECT_WRITE && append -> stream == SHR_WRITE_SUMMARY;
+
+      // streams that the job issues only in some shapes
+      stream == SHR_WRITE_PAGE_LIST && inject == INJECT_WRITE -> page_list;
+      stream inside {SHR_CLASS_BT_PASS1, SHR_CLASS_SUMMARY} && inject == INJECT_READ ->
+      pages > topk + 5;
+      stream == SHR_CLASS_APPEND_SUMMARY && inject == INJECT_READ -> append_slot != 0;
+      pick inside {[0 : 99]};
+      solve append before stream;
+    }
+
+    function void post_randomize();
+      length = 16 * (pages - 1) + last_tokens;
+    endfunction
+
+    function string describe();
+      if (append) begin
+        return $sformatf(
+            "append page %0d slot %0d of %0d pages%s, error %s %0d",
+            append_page,
+            append_slot,
+            pages,
+            attend_after ? " then attend" : "",
+            inject.name(),
+            stream
+        );
+      end
+      return $sformatf(
+          "attend H %0d k %0d L %0d (%s, %0d pages), %s%s, error %s %0d",
+          heads,
+          topk,
+          length,
+          length_class.name(),
+          pages,
+          profile.name(),
+          negative_query ? ", negative query" : "",
+          inject.name(),
+          stream
+      );
+    endfunction
+  endclass
+
+  // MEMORY PROFILE
+  // Drawn once per batch and applied to the AXI memory model.
+  class shr_memory_profile;
+    rand int unsigned read_latency;
+    rand int unsigned write_latency;
+    rand bit backpressure;
+    rand int unsigned ar_stall;  // percent of cycles each channel stalls
+    rand int unsigned r_stall;
+    rand int unsigned aw_stall;
+    rand int unsigned w_stall;
+    rand int unsigned b_stall;
+    rand int unsigned aw_hold;  // percent chance per cycle of a long awready stall
+    rand bit interleave;
+    rand bit reorder;
+
+    constraint c_latency {
+      read_latency dist {
+        [20 : 99] :/ 40,
+        [100 : 299] :/ 30,
+        300 := 30
+      };
+      write_latency inside {[1 : 80]};
+    }
+
+    constraint c_backpressure {
+      backpressure dist {
+        0 := 1,
+        1 := 3
+      };
+      ar_stall inside {[0 : 60]};
+      r_stall inside {[0 : 60]};
+      aw_stall inside {[0 : 60]};
+      w_stall inside {[0 : 60]};
+      b_stall inside {[0 : 60]};
+      aw_hold dist {
+        0 := 3,
+        [1 : 4] :/ 1
+      };
+      !backpressure -> aw_hold == 0;
+    }
+
+    constraint c_read_order {
+      interleave dist {
+        0 := 1,
+        1 := 2
+      };
+      reorder dist {
+        0 := 1,
+        1 := 3
+      };
+    }
+
+    function string describe();
+      return $sformatf(
+          "latency %0d/%0d, stalls %s AR %0d R %0d AW %0d W %0d B %0d hold %0d, %s%s",
+          read_latency,
+          write_latency,
+          backpressure ? "on" : "off",
+          ar_stall,
+          r_stall,
+          aw_stall,
+          w_stall,
+          b_stall,
+          aw_hold,
+          reorder ? "reordered" : "in order",
+          interleave ? ", interleaved" : ""
+      );
+    endfunction
+  endclass
+
 endpackage

@@ -26,6 +26,7 @@ class shr_tests;
     case (name)
       "smoke", "random-start": smoke();
       "random": random_jobs();
+      "random-mix-1", "random-mix-2", "random-mix-3": random_mix();
       "back-to-back": back_to_back();
       "short-context": short_context();
       "one-token": one_token();
@@ -71,42 +72,6 @@ class shr_tests;
     context_ = env.new_context(8, 1, 120, SUMMARY_KEYS);
     attend(context_, 1, 1, 120, 1, 1);
     env.run_batch();
-  endtask
-
-  // RANDOM JOBS WITH BACKPRESSURE
-  task random_jobs();
-    env.axi_memory.backpressure = 1;
-    env.axi_memory.interleave   = 1;
-    for (int batch = 0; batch < 8; batch++) begin
-      env.axi_memory.read_latency  = env.rng.range(20, 300);
-      env.axi_memory.write_latency = env.rng.range(1, 60);
-      repeat (env.rng.range(
-          1, 3
-      )) begin
-        shr_context context_;
-        int heads;
-        int topk;
-        int pages;
-        int length;
-        heads = env.rng.range(1, 4);
-        topk  = env.rng.chance(70) ? env.rng.range(1, 24) : env.rng.range(1, 256);
-        if (env.rng.chance(30)) pages = env.rng.range(1, topk + 5);
-        else pages = topk + 6 + env.rng.below(120);
-        length = 16 * (pages - 1) + env.rng.range(1, 16);
-        context_ = env.new_context(
-            pages,
-            heads,
-            length,
-            env.rng.chance(
-                50
-            ) ? SUMMARY_KEYS : SUMMARY_RANDOM,
-            env.rng.chance(
-                20)
-        );
-        attend(context_, heads, topk, length, env.rng.chance(50), env.rng.chance(50));
-      end
-      env.run_batch();
-    end
   endtask
 
   // BACK-TO-BACK JOBS
@@ -622,5 +587,6 @@ class shr_tests;
   endtask
 
   `include "shr_tests_append.svh"
+  `include "shr_tests_random.svh"
 
 endclass

@@ -231,9 +231,6 @@ task append_random();
   shr_context contexts[2];
   int shared[2][$];
   int next_slot[2][int];
-  env.axi_memory.backpressure = 1;
-  env.axi_memory.interleave = 1;
-  env.axi_memory.aw_hold_percent = 2;
   for (int c = 0; c < 2; c++) begin
     int pages;
     pages = env.rng.range(12, 60);
@@ -242,8 +239,18 @@ task append_random();
     for (int i = 0; i < 4; i++) next_slot[c][shared[c][i]] = 0;
   end
   for (int batch = 0; batch < 10; batch++) begin
-    env.axi_memory.read_latency  = env.rng.range(20, 300);
-    env.axi_memory.write_latency = env.rng.range(1, 80);
+    shr_memory_profile profile;
+    profile = new();
+    profile.srandom(int'(env.rng.next()));
+    if (!profile.randomize() with {
+          backpressure;
+          interleave;
+          aw_hold inside {[1 : 4]};
+        }) begin
+      env.scoreboard.error("memory profile: randomize failed");
+    end
+    apply_profile(profile);
+    $display("%s: batch %0d memory: %s", env.test_name, batch, profile.describe());
 
     // now and then a key read fails, and the attends around it may fail too
     if (env.rng.chance(30)) begin
@@ -266,15 +273,16 @@ task append_random();
         next_slot[c][page] = (slot + 1) % 16;
         void'(env.post(env.append_descriptor(contexts[c], page, slot)));
       end else begin
-        shr_descriptor descriptor;
-        int heads;
-        int topk;
-        int length;
-        heads = env.rng.range(1, 4);
-        topk = env.rng.range(1, contexts[c].pages);
-        length = 16 * (contexts[c].pages - 1) + env.rng.range(1, 16);
-        descriptor = env.attend_descriptor(contexts[c], heads, topk, length);
-        void'(env.post(descriptor));
+        shr_job_item item;
+        item = draw_item(contexts[c].pages, contexts[c].pages, 0, 0, contexts[c].pages);
+        if (item != null) begin
+          shr_descriptor descriptor;
+          descriptor = env.attend_descriptor(contexts[c], int'(item.heads), int'(item.topk),
+                                             int'(item.length));
+          descriptor.page_list = item.page_list;
+          descriptor.irq = item.irq;
+          void'(env.post(descriptor));
+        end
       end
     end
     env.run_batch();

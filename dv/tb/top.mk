@@ -27,6 +27,9 @@ TOP_TEST_SEEDS := \
   append-read-error:62 \
   append-fill:63 \
   append-random:64 \
+  random-mix-1:71 \
+  random-mix-2:72 \
+  random-mix-3:73 \
   append-spacing:65 \
   review-late-list:66 \
   review-retry:67 \
