@@ -490,29 +490,30 @@ Errors and halt
 ---------------
 
 A read that answers SLVERR or DECERR ends its job. The block stops issuing
-reads for the job, lets the reads already issued complete, writes no output
-and no summary, and ends the job with the status of the failing read that comes
-first in issue order. A page-list write error ends the job in the same way with
-its own status. An output or summary write error ends the job with its write
+reads for the job, lets the reads already issued complete, writes no output and
+no summary, and ends the job with the status of the failing read that comes
+first in issue order. A job that fails this way can still write some or all of
+its page list. A page-list write error ends the job in the same way with its
+own status. An output or summary write error ends the job with its write
 status. An address fault ends the job with ``ADDRESS_FAULT`` unless a read
 issued before it failed. Other jobs in flight are not affected. Every error is
-recorded in the error capture registers if they hold no earlier error, with
-the tag of the job that issued the failing read or write in ``ERR_INFO.JOB``.
+recorded in the error capture registers if they hold no earlier error, with the
+tag of the job that issued the failing read or write in ``ERR_INFO.JOB``.
 
-A descriptor read error and a completion write error are fatal. The block
-stops fetching and dispatching, discards prefetched descriptors that were not
-taken into the job table, and sets ``DESC_HEAD`` to the first descriptor not
-taken. Jobs already in the job table run to completion and write their records.
-When none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
+A descriptor read error and a completion write error are fatal. The block stops
+fetching and dispatching, discards prefetched descriptors that were not taken
+into the job table, and sets ``DESC_HEAD`` to the first descriptor not taken.
+Jobs already in the job table run to completion and write their records. When
+none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
 completion slot. A failed completion slot is counted in ``COMP_TAIL`` like a
 written one, but raises neither ``DONE`` nor ``ERROR``. When the capture was
-empty, ``ERR_INFO.JOB`` then holds the tag of the job whose record failed. ``FATAL_INFO`` keeps
-the first failure of a halt, and the halt completes only when no descriptor
-read is outstanding either. Software clears ``FATAL`` and writes ``ENABLE`` = 1,
-and fetching resumes at ``DESC_HEAD``. A write of ``ENABLE`` = 1 while a halt
-drains sets the bit but does not restart fetching, and the end of the drain
-clears it.
+empty, ``ERR_INFO.JOB`` then holds the tag of the job whose record failed.
+``FATAL_INFO`` keeps the first failure of a halt, and the halt completes only
+when no descriptor read is outstanding either. Software clears ``FATAL`` and
+writes ``ENABLE`` = 1, and fetching resumes at ``DESC_HEAD``. A write of
+``ENABLE`` = 1 while a halt drains sets the bit but does not restart fetching,
+and the end of the drain clears it.
 
 Where requests meet
 -------------------
