@@ -398,7 +398,9 @@ package shr_stim_pkg;
       pages > topk + 5;
       stream == SHR_CLASS_APPEND_SUMMARY && inject == INJECT_READ -> append_slot != 0;
       pick inside {[0 : 99]};
-      solve append before stream;
+      solve append before inject;
+      solve inject before stream;
+      solve length_class before stream;
     }
 
     function void post_randomize();

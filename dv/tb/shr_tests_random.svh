@@ -91,6 +91,7 @@ function void inject_error(shr_job_item item, shr_descriptor descriptor);
   longint unsigned desc_addr;
   longint unsigned addr;
   int candidates[$];
+  int position;
   int chosen;
   logic [1:0] resp;
   if (item.inject == INJECT_NONE) return;
@@ -117,7 +118,11 @@ function void inject_error(shr_job_item item, shr_descriptor descriptor);
              env.desc_tail, item.stream);
     return;
   end
-  chosen = candidates[int'(item.pick)*candidates.size()/100];
+
+  // This index expression stops Verilator with an internal error when written
+  // inside the brackets, so the position goes through a variable.
+  position = int'(item.pick) * candidates.size() / 100;
+  chosen   = candidates[position];
   if (item.inject == INJECT_READ) begin
     addr = job.reads[chosen].addr + 64 * env.rng.below(job.reads[chosen].beats);
     env.memory.add_read_error(addr, 64, resp);
