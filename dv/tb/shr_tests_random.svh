@@ -42,20 +42,21 @@ function shr_job_item draw_item(int max_pages, int max_topk, bit allow_append, b
   item.allow_append = allow_append;
   item.allow_errors = allow_errors;
   item.fixed_pages = fixed_pages;
-  if (!item.randomize()) begin
-    env.scoreboard.error(
-        $sformatf(
-        "job item: randomize failed (pages %0d, k %0d, fixed %0d)", max_pages, max_topk, fixed_pages
-        ));
-    return null;
-  end
-  return item;
+
+  // Under Verilator many draws of this class fail where the simulator finds
+  // a solution at once, so a failed draw is tried again.
+  for (int attempt = 0; attempt < 40; attempt++) if (item.randomize()) return item;
+  env.scoreboard.error(
+      $sformatf(
+      "job item: randomize failed (pages %0d, k %0d, fixed %0d)", max_pages, max_topk, fixed_pages
+      ));
+  return null;
 endfunction
 
 // POSTING
-// An item with an error gets a context of its own, so that no job posted
-// before it reads or writes the failing address. Jobs behind it on the same
-// context are predicted with the error in place.
+// Every item gets a context of its own, so that no job posted before an
+// injected error reads or writes its address. The attend behind an append
+// shares the append's context and is predicted with the error in place.
 function void post_item(shr_job_item item, int batch);
   shr_context context_;
   shr_descriptor descriptor;
