@@ -419,6 +419,11 @@ failed ``VALID`` must be 0, otherwise ``RESP``, ``WRITE``, ``SOURCE`` and
 gives it and the class or write point of its status. The capture is then
 cleared.
 
+The same tests also run in the Verilator build of the testbench, where
+``top-random`` and ``top-random-mix-1`` were seen to pass. Verilator's solver
+draws other values for the same seed, so a seed names a different run in each
+simulator, and many of its draws of the job item fail and are tried again.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
