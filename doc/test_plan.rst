@@ -408,21 +408,22 @@ tests.
      - ``c_read_order``
      - R bursts reordered across IDs, and R beats interleaved
 
-An item with an error gets a context of its own. A scratch copy of the model
-predicts the job without the error and lists its bursts of the chosen stream.
-One beat of the picked burst then answers with the error, and the model's
-prediction of the job, and of every job behind it on the same context, sees
-it. Completion and descriptor errors halt the block and are left to the
-directed tests. After each batch the test reads ``ERR_INFO``: with no job
-failed ``VALID`` must be 0, otherwise ``RESP``, ``WRITE``, ``SOURCE`` and
+Every item gets a context of its own. For an item with an error a scratch copy
+of the model predicts the job without the error and lists its bursts of the
+chosen stream. One beat of the picked burst then answers with the error, and
+the model's prediction of the job, and of every job behind it on the same
+context, sees it. Completion and descriptor errors halt the block and are left
+to the directed tests. After each batch the test reads ``ERR_INFO``: with no
+job failed ``VALID`` must be 0, otherwise ``RESP``, ``WRITE``, ``SOURCE`` and
 ``JOB`` must name one of the failing jobs, with the tag that the scoreboard
 gives it and the class or write point of its status. The capture is then
 cleared.
 
-The same tests also run in the Verilator build of the testbench, where
-``top-random`` and ``top-random-mix-1`` were seen to pass. Verilator's solver
-draws other values for the same seed, so a seed names a different run in each
-simulator, and many of its draws of the job item fail and are tried again.
+The Verilator build of the testbench runs these tests too, outside ``make
+test-verilator``, and ``top-random`` and ``top-random-mix-1`` were run there
+and passed. Verilator's solver draws other values for the same seed, so a
+seed names a different run in each simulator, and many of its draws of the
+job item fail and are tried again.
 
 .. list-table::
    :header-rows: 1
