@@ -9,6 +9,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 FIGURE_KEYS = ("design", "cells", "macros", "area", "signal_nets", "unrouted_nets")
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
+VIOLATIONS_LINE = re.compile(r"Number of violations = (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 
 
@@ -61,10 +62,17 @@ def read_paths(path, corner):
     return sorted(paths)
 
 
-def count_drc(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+def count_drc(report, log):
+    """Violations left by the router, by its report and by the last count in its log."""
+    if not report.is_file():
+        raise ReportError(f"missing report {report}")
+    listed = sum(1 for line in report.read_text().splitlines() if line.startswith("violation type:"))
+    if not log.is_file():
+        raise ReportError(f"missing log {log}")
+    counts = VIOLATIONS_LINE.findall(log.read_text(errors="replace"))
+    if not counts:
+        raise ReportError(f"{log}: no violation count")
+    return max(listed, int(counts[-1]))
 
 
 def run_time(log_dir):
@@ -86,8 +94,9 @@ def summarize(build, unit):
     reports = run / "reports" / "asap7" / unit / "base"
     results = run / "results" / "asap7" / unit / "base"
     summary = read_figures(reports / "6_unit_figures.txt")
-    summary["drc"] = count_drc(reports / "5_route_drc.rpt")
-    summary["minutes"] = run_time(run / "logs" / "asap7" / unit / "base") / 60
+    logs = run / "logs" / "asap7" / unit / "base"
+    summary["drc"] = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    summary["minutes"] = run_time(logs) / 60
     netlist = results / "6_final.v"
     if not netlist.is_file():
         raise ReportError(f"missing netlist {netlist}")
