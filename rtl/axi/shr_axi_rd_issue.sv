@@ -3,7 +3,9 @@ module shr_axi_rd_issue
   import shr_pkg::*;
 #(
     parameter int unsigned AR_DEPTH = 3,
-    localparam int unsigned PTR_W = SLOT_W + 1
+    parameter int unsigned SLOTS = ROB_SLOTS,
+    localparam int unsigned SLOT_BITS = $clog2(SLOTS),
+    localparam int unsigned PTR_W = SLOT_BITS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,21 +31,21 @@ module shr_axi_rd_issue
 
     // SLOT TABLES
     output logic                    issue_rob_alloc_valid,
-    output logic    [   SLOT_W-1:0] issue_rob_alloc_slot,
+    output logic    [SLOT_BITS-1:0] issue_rob_alloc_slot,
     output logic    [    PTR_W-1:0] issue_rob_alloc_pointer,
     output logic    [      LEN_W:0] issue_rob_alloc_beats,
-    output tag_t    [ROB_SLOTS-1:0] issue_rob_tag,
-    output status_t [ROB_SLOTS-1:0] issue_rob_status,
-    output len_t    [ROB_SLOTS-1:0] issue_rob_len,
-    output logic    [ROB_SLOTS-1:0] issue_rob_marker,
-    output logic    [ROB_SLOTS-1:0] issue_rob_first_bank,
-    output addr_t   [ROB_SLOTS-1:0] issue_rob_addr,
+    output tag_t    [    SLOTS-1:0] issue_rob_tag,
+    output status_t [    SLOTS-1:0] issue_rob_status,
+    output len_t    [    SLOTS-1:0] issue_rob_len,
+    output logic    [    SLOTS-1:0] issue_rob_marker,
+    output logic    [    SLOTS-1:0] issue_rob_first_bank,
+    output addr_t   [    SLOTS-1:0] issue_rob_addr,
     input  logic                    rob_issue_free,
     output logic                    issue_busy_next
 );
 
   localparam int unsigned AR_COUNT_W = $clog2(AR_DEPTH + 1);
-  localparam int unsigned USED_W = SLOT_W + 1;
+  localparam int unsigned USED_W = SLOT_BITS + 1;
 
   typedef enum logic {
     PRIORITY_FE     = 1'b0,
@@ -51,7 +53,7 @@ module shr_axi_rd_issue
   } priority_e;
 
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
+    logic [SLOT_BITS-1:0] slot;
     addr_t addr;
     len_t len;
   } ar_entry_t;
@@ -94,17 +96,17 @@ module shr_axi_rd_issue
   // TABLES
   always_ff @(posedge clk) begin
     if (accept) begin
-      issue_rob_tag[alloc_pointer[SLOT_W-1:0]] <= request.tag;
-      issue_rob_status[alloc_pointer[SLOT_W-1:0]] <= request.status;
-      issue_rob_len[alloc_pointer[SLOT_W-1:0]] <= request.len;
-      issue_rob_marker[alloc_pointer[SLOT_W-1:0]] <= request_marker;
-      issue_rob_first_bank[alloc_pointer[SLOT_W-1:0]] <= next_first_bank;
-      issue_rob_addr[alloc_pointer[SLOT_W-1:0]] <= request.addr;
+      issue_rob_tag[alloc_pointer[SLOT_BITS-1:0]] <= request.tag;
+      issue_rob_status[alloc_pointer[SLOT_BITS-1:0]] <= request.status;
+      issue_rob_len[alloc_pointer[SLOT_BITS-1:0]] <= request.len;
+      issue_rob_marker[alloc_pointer[SLOT_BITS-1:0]] <= request_marker;
+      issue_rob_first_bank[alloc_pointer[SLOT_BITS-1:0]] <= next_first_bank;
+      issue_rob_addr[alloc_pointer[SLOT_BITS-1:0]] <= request.addr;
     end
   end
 
   assign issue_rob_alloc_valid = accept;
-  assign issue_rob_alloc_slot = alloc_pointer[SLOT_W-1:0];
+  assign issue_rob_alloc_slot = alloc_pointer[SLOT_BITS-1:0];
   assign issue_rob_alloc_pointer = alloc_pointer;
   assign issue_rob_alloc_beats = request_marker ? '0 : (LEN_W + 1)'(request.len) + 1'b1;
   assign issue_busy_next = used_next != '0;
@@ -126,7 +128,7 @@ module shr_axi_rd_issue
       .push_valid(ar_push),
       .push_lane(1'b1),
       .push_data(ar_entry_t
-'{slot: alloc_pointer[SLOT_W-1:0], addr: request.addr, len: request.len}
+'{slot: alloc_pointer[SLOT_BITS-1:0], addr: request.addr, len: request.len}
       ),
       .pop_valid(m_axi_arvalid),
       .pop_ready(m_axi_arready),
@@ -134,7 +136,7 @@ module shr_axi_rd_issue
       .count(ar_count)
   );
 
-  assign m_axi_arid = ar_head.slot;
+  assign m_axi_arid = ID_W'(ar_head.slot);
   assign m_axi_araddr = ar_head.addr;
   assign m_axi_arlen = 8'(ar_head.len);
   assign m_axi_arsize = 3'd6;
@@ -158,7 +160,7 @@ module shr_axi_rd_issue
     else if (walker_accept) rd_priority_next = PRIORITY_FE;
   end
 
-  assign slot_room = (used + USED_W'(accept)) < USED_W'(ROB_SLOTS);
+  assign slot_room = (used + USED_W'(accept)) < USED_W'(SLOTS);
   assign ar_room = (ar_count + AR_COUNT_W'(ar_push)) < AR_COUNT_W'(AR_DEPTH);
   assign grant_fe = fe_axi_rd_valid && (!walker_axi_rd_valid || rd_priority_next == PRIORITY_FE);
   assign grant_walker = walker_axi_rd_valid && !grant_fe;

@@ -3,9 +3,12 @@ module shr_axi_rob
   import shr_pkg::*;
 #(
     parameter int unsigned SKID_DEPTH = 4,
-    localparam int unsigned PTR_W = SLOT_W + 1,
+    parameter int unsigned SLOTS = ROB_SLOTS,
+    parameter int unsigned DATA_BITS = DATA_W,  // bits of a beat kept in the banks
+    localparam int unsigned SLOT_BITS = $clog2(SLOTS),
+    localparam int unsigned PTR_W = SLOT_BITS + 1,
     localparam int unsigned BANKS = 2,
-    localparam int unsigned BANK_WORDS = ROB_SLOTS * BURST_MAX / BANKS,
+    localparam int unsigned BANK_WORDS = SLOTS * BURST_MAX / BANKS,
     localparam int unsigned WORD_W = $clog2(BANK_WORDS),
     localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1)
 ) (
@@ -21,15 +24,15 @@ module shr_axi_rob
 
     // SLOT TABLES
     input  logic                    issue_rob_alloc_valid,
-    input  logic    [   SLOT_W-1:0] issue_rob_alloc_slot,
+    input  logic    [SLOT_BITS-1:0] issue_rob_alloc_slot,
     input  logic    [    PTR_W-1:0] issue_rob_alloc_pointer,
     input  logic    [      LEN_W:0] issue_rob_alloc_beats,
-    input  tag_t    [ROB_SLOTS-1:0] issue_rob_tag,
-    input  status_t [ROB_SLOTS-1:0] issue_rob_status,
-    input  len_t    [ROB_SLOTS-1:0] issue_rob_len,
-    input  logic    [ROB_SLOTS-1:0] issue_rob_marker,
-    input  logic    [ROB_SLOTS-1:0] issue_rob_first_bank,
-    input  addr_t   [ROB_SLOTS-1:0] issue_rob_addr,
+    input  tag_t    [    SLOTS-1:0] issue_rob_tag,
+    input  status_t [    SLOTS-1:0] issue_rob_status,
+    input  len_t    [    SLOTS-1:0] issue_rob_len,
+    input  logic    [    SLOTS-1:0] issue_rob_marker,
+    input  logic    [    SLOTS-1:0] issue_rob_first_bank,
+    input  addr_t   [    SLOTS-1:0] issue_rob_addr,
     output logic                    rob_issue_free,
 
     // DELIVERED STREAM
@@ -66,7 +69,7 @@ module shr_axi_rob
 
   typedef struct packed {
     word_t word;
-    data_t data;
+    logic [DATA_BITS-1:0] data;
   } skid_entry_t;
 
   typedef struct packed {
@@ -77,7 +80,7 @@ module shr_axi_rob
   // R INPUT STAGE
   logic r_accept;
   logic r_valid_s0;
-  logic [SLOT_W-1:0] r_slot_s0;
+  logic [SLOT_BITS-1:0] r_slot_s0;
   resp_t r_resp_s0;
   data_t r_data_s0;
 
@@ -95,15 +98,15 @@ module shr_axi_rob
 
   always_ff @(posedge clk) begin
     if (r_accept) begin
-      r_slot_s0 <= m_axi_rid;
+      r_slot_s0 <= m_axi_rid[SLOT_BITS-1:0];
       r_resp_s0 <= m_axi_rresp;
       r_data_s0 <= m_axi_rdata;
     end
   end
 
   // ARRIVAL COUNT AND PLACEMENT
-  logic [ROB_SLOTS-1:0][LEN_W-1:0] arrived;
-  resp_t [ROB_SLOTS-1:0][BURST_MAX-1:0] beat_resp;
+  logic [SLOTS-1:0][LEN_W-1:0] arrived;
+  resp_t [SLOTS-1:0][BURST_MAX-1:0] beat_resp;
   logic [LEN_W-1:0] r_beat_s0;
   logic r_bank_s0;
   word_t r_word_s0;
@@ -116,9 +119,9 @@ module shr_axi_rob
     if (!rst_n) begin
       arrived <= '0;
     end else begin
-      for (int slot = 0; slot < ROB_SLOTS; slot++) begin
-        if (issue_rob_alloc_valid && issue_rob_alloc_slot == SLOT_W'(slot)) arrived[slot] <= '0;
-        else if (r_valid_s0 && r_slot_s0 == SLOT_W'(slot)) arrived[slot] <= arrived[slot] + 1'b1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (issue_rob_alloc_valid && issue_rob_alloc_slot == SLOT_BITS'(slot)) arrived[slot] <= '0;
+        else if (r_valid_s0 && r_slot_s0 == SLOT_BITS'(slot)) arrived[slot] <= arrived[slot] + 1'b1;
       end
     end
   end
@@ -161,7 +164,7 @@ module shr_axi_rob
   logic [BANKS-1:0][SKID_COUNT_W-1:0] skid_count;
   logic [BANKS-1:0] bank_read;
   word_t drain_word;
-  data_t [BANKS-1:0] bank_rdata;
+  logic [BANKS-1:0][DATA_BITS-1:0] bank_rdata;
   logic [BANKS-1:0] skid_room;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -179,7 +182,7 @@ module shr_axi_rob
         .rst_n     (rst_n),
         .push_valid(skid_push[bank]),
         .push_lane (1'b1),
-        .push_data (skid_entry_t'{word: r_word_s0, data: r_data_s0}),
+        .push_data (skid_entry_t'{word: r_word_s0, data: r_data_s0[DATA_BITS-1:0]}),
         .pop_valid (skid_valid[bank]),
         .pop_ready (!bank_read[bank]),
         .pop_data  (skid_head[bank]),
@@ -188,7 +191,7 @@ module shr_axi_rob
 
     shr_ram_1p #(
         .WORDS(BANK_WORDS),
-        .WIDTH(DATA_W)
+        .WIDTH(DATA_BITS)
     ) u_ram (
         .clk  (clk),
         .ce   (bank_read[bank] || skid_write[bank]),
@@ -209,26 +212,26 @@ module shr_axi_rob
   end
 
   // BEATS WRITTEN PER SLOT
-  logic [ROB_SLOTS-1:0][REMAIN_W-1:0] remaining;
-  logic [ROB_SLOTS-1:0] complete;
+  logic [SLOTS-1:0][REMAIN_W-1:0] remaining;
+  logic [SLOTS-1:0] complete;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remaining <= '0;
     end else begin
-      for (int slot = 0; slot < ROB_SLOTS; slot++) begin
-        if (issue_rob_alloc_valid && issue_rob_alloc_slot == SLOT_W'(slot)) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (issue_rob_alloc_valid && issue_rob_alloc_slot == SLOT_BITS'(slot)) begin
           remaining[slot] <= issue_rob_alloc_beats;
         end else begin
           remaining[slot] <= remaining[slot] -
-              REMAIN_W'(skid_write[0] && skid_head[0].word[WORD_W-1:WORD_W-SLOT_W] == SLOT_W'(slot)) -
-              REMAIN_W'(skid_write[1] && skid_head[1].word[WORD_W-1:WORD_W-SLOT_W] == SLOT_W'(slot));
+              REMAIN_W'(skid_write[0] && skid_head[0].word[WORD_W-1:WORD_W-SLOT_BITS] == SLOT_BITS'(slot)) -
+              REMAIN_W'(skid_write[1] && skid_head[1].word[WORD_W-1:WORD_W-SLOT_BITS] == SLOT_BITS'(slot));
         end
       end
     end
   end
 
-  for (genvar slot = 0; slot < ROB_SLOTS; slot++) begin : g_complete
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_complete
     assign complete[slot] = remaining[slot] == '0;
   end
 
@@ -237,7 +240,7 @@ module shr_axi_rob
   // because bank data cannot wait.
   logic [PTR_W-1:0] drain_pointer;
   logic [LEN_W-1:0] drain_beat;
-  logic [SLOT_W-1:0] drain_slot;
+  logic [SLOT_BITS-1:0] drain_slot;
   logic drain_marker;
   logic drain_slot_last;
   logic drain_bank;
@@ -250,7 +253,7 @@ module shr_axi_rob
   status_t drain_status;
   logic [LANES-1:0] drain_lane;
 
-  assign drain_slot = drain_pointer[SLOT_W-1:0];
+  assign drain_slot = drain_pointer[SLOT_BITS-1:0];
   assign drain_marker = issue_rob_marker[drain_slot];
   assign drain_tag = issue_rob_tag[drain_slot];
   assign drain_slot_last = drain_marker || drain_beat == issue_rob_len[drain_slot];
@@ -353,7 +356,7 @@ module shr_axi_rob
 
   always_comb begin
     d1_push = d1_entry;
-    d1_push.beat.data = d1_marker ? '0 : bank_rdata[d1_bank];
+    d1_push.beat.data = d1_marker ? '0 : DATA_W'(bank_rdata[d1_bank]);
   end
 
   // OUTPUT QUEUE

@@ -2,7 +2,7 @@
 module shr_walker_hazard
   import shr_pkg::*;
 #(
-    localparam int unsigned FRAME_HI_BITS = ADDR_W - 9  // frame addresses in 512-byte units
+    parameter int unsigned FRAME_HI_BITS = ADDR_W - 9  // frame addresses in 512-byte units
 ) (
     input logic clk,
     input logic rst_n,
