@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top shr_frontend shr_pkg.sv shr_frontend_pkg.sv shr_frontend_apb.sv shr_frontend_check.sv shr_frontend.sv shr_frontend_jobs_formal.sv
+prep -top shr_frontend
+
+[files]
+rtl/common/shr_pkg.sv
+rtl/frontend/shr_frontend_pkg.sv
+rtl/frontend/shr_frontend_apb.sv
+rtl/frontend/shr_frontend_check.sv
+rtl/frontend/shr_frontend.sv
+dv/formal/shr_frontend_jobs_formal.sv

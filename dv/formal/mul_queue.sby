@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top shr_mul_queue_formal shr_mul_queue.sv shr_mul_queue_formal.sv
+prep -top shr_mul_queue_formal
+
+[files]
+rtl/mul_array/shr_mul_queue.sv
+dv/formal/shr_mul_queue_formal.sv

@@ -1,0 +1,102 @@
+// Formal harness of the AXI engine's head-register queue: free traffic and one tracked entry.
+module shr_axi_queue_formal #(
+    parameter int unsigned WIDTH = 3,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned LANES = 2,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned INDEX_BITS = COUNT_W + 1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  push_valid,
+    input logic [     LANES-1:0] push_lane,
+    input logic [     WIDTH-1:0] push_data,
+    input logic [     LANES-1:0] pop_ready,
+    input logic [INDEX_BITS-1:0] track_index
+);
+
+  logic [  LANES-1:0] pop_valid;
+  logic [  WIDTH-1:0] pop_data;
+  logic [COUNT_W-1:0] count;
+
+  shr_axi_queue #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .LANES(LANES)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_lane (push_lane),
+      .push_data (push_data),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (count)
+  );
+
+`ifdef FORMAL
+  // RESET IN THE FIRST CYCLE ONLY
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb assume (rst_n == started);
+
+  logic [INDEX_BITS-1:0] track_index_q;
+  always_ff @(posedge clk) if (!started) track_index_q <= track_index;
+  always_comb if (started) assume (track_index == track_index_q);
+
+  logic push;
+  logic pop;
+  assign push = push_valid;
+  assign pop  = |(pop_valid & pop_ready);
+
+  // The caller pushes one lane at a time and only into room it has reserved.
+  always_comb begin
+    if (push_valid) assume (push_lane != '0 && (push_lane & (push_lane - 1'b1)) == '0);
+    if (push_valid) assume (count - COUNT_W'(pop) < COUNT_W'(DEPTH));
+  end
+
+  // PUSH AND POP INDICES
+  logic [INDEX_BITS-1:0] push_index;
+  logic [INDEX_BITS-1:0] pop_index;
+  logic                  track_held;
+  logic [     WIDTH-1:0] track_data;
+  logic [     LANES-1:0] track_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_index <= '0;
+      pop_index  <= '0;
+      track_held <= 1'b0;
+    end else begin
+      if (push) push_index <= push_index + 1'b1;
+      if (pop) pop_index <= pop_index + 1'b1;
+      if (push && push_index == track_index) track_held <= 1'b1;
+      else if (pop && pop_index == track_index) track_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && push_index == track_index) begin
+      track_data <= push_data;
+      track_lane <= push_lane;
+    end
+  end
+
+  // PROPERTIES
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (count == COUNT_W'(push_index - pop_index));
+      assert (count <= COUNT_W'(DEPTH));
+      assert ((pop_valid != '0) == (count != '0));
+      assert ((pop_valid & (pop_valid - 1'b1)) == '0);
+      if (pop_valid != '0 && pop_index == track_index) begin
+        assert (track_held);
+        assert (pop_data == track_data);
+        assert (pop_valid == track_lane);
+      end
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,88 @@
+// Formal harness of the multiply array's output queue: free traffic and one tracked entry.
+module shr_mul_queue_formal #(
+    parameter int unsigned WIDTH = 4,
+    parameter int unsigned DEPTH = 3,
+    localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1),
+    localparam int unsigned INDEX_BITS = COUNT_BITS + 1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  push_valid,
+    input logic [     WIDTH-1:0] push_data,
+    input logic                  out_ready,
+    input logic [INDEX_BITS-1:0] track_index
+);
+
+  logic             out_valid;
+  logic [WIDTH-1:0] out_data;
+
+  shr_mul_queue #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_data (push_data),
+      .out_valid (out_valid),
+      .out_ready (out_ready),
+      .out_data  (out_data)
+  );
+
+`ifdef FORMAL
+  // RESET IN THE FIRST CYCLE ONLY
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb assume (rst_n == started);
+
+  logic [INDEX_BITS-1:0] track_index_q;
+  always_ff @(posedge clk) if (!started) track_index_q <= track_index;
+  always_comb if (started) assume (track_index == track_index_q);
+
+  logic [INDEX_BITS-1:0] push_index;
+  logic [INDEX_BITS-1:0] pop_index;
+  logic                  track_held;
+  logic [     WIDTH-1:0] track_data;
+  logic                  push;
+  logic                  pop;
+  logic [COUNT_BITS-1:0] held;
+  assign push = push_valid;
+  assign pop  = out_valid && out_ready;
+  assign held = COUNT_BITS'(push_index - pop_index);
+
+  // Space is reserved by the caller, so a push never finds the queue full.
+  always_comb if (push_valid) assume (held - COUNT_BITS'(pop) < COUNT_BITS'(DEPTH));
+
+
+  // PUSH AND POP INDICES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_index <= '0;
+      pop_index  <= '0;
+      track_held <= 1'b0;
+    end else begin
+      if (push) push_index <= push_index + 1'b1;
+      if (pop) pop_index <= pop_index + 1'b1;
+      if (push && push_index == track_index) track_held <= 1'b1;
+      else if (pop && pop_index == track_index) track_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && push_index == track_index) track_data <= push_data;
+  end
+
+  // PROPERTIES
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (held <= COUNT_BITS'(DEPTH));
+      assert (out_valid == (held != '0));
+      if (out_valid && pop_index == track_index) begin
+        assert (track_held);
+        assert (out_data == track_data);
+      end
+    end
+  end
+`endif
+
+endmodule
