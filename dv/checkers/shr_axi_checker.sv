@@ -86,7 +86,8 @@ module shr_axi_checker
     input logic [1:0] skid_write,
     input logic [OUT_COUNT_W-1:0] out_count,
     input logic out_push,
-    input logic out_pop
+    input logic out_pop,
+    input logic slot_free
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -363,6 +364,68 @@ module shr_axi_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) stream_accept |-> delivery_in_order)
   else $error("beat delivered out of slot order");
 
+  // DELIVERED DATA AND DRAIN
+  // The head slot follows the ring, and each beat it delivers carries the data that arrived
+  // for it. A complete head slot drains within DRAIN_BOUND cycles while every consumer is ready.
+  localparam int unsigned DRAIN_BOUND = 8;
+
+  data_t [ROB_SLOTS-1:0][BURST_MAX-1:0] arrived_data;
+  logic [ROB_SLOTS-1:0][LEN_W:0] arrived_beats;
+  logic [SLOT_W-1:0] delivery_slot;
+  logic head_complete;
+  logic [3:0] drain_wait;
+
+  always_comb begin
+    head_complete = 1'b0;
+    if (slot_order.size() != 0) begin
+      head_complete = slot_order[0].marker ||
+          arrived_beats[delivery_slot] == (LEN_W + 1)'(slot_order[0].len) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_beats <= '0;
+      delivery_slot <= '0;
+      drain_wait <= '0;
+    end else begin
+      if (ar_accept) arrived_beats[m_axi_arid] <= '0;
+      if (r_accept) begin
+        arrived_data[m_axi_rid][arrived_beats[m_axi_rid][LEN_W-1:0]] <= m_axi_rdata;
+        arrived_beats[m_axi_rid] <= arrived_beats[m_axi_rid] + 1'b1;
+      end
+      if (stream_accept && delivery_slot_last) delivery_slot <= delivery_slot + 1'b1;
+      if (head_complete && fe_axi_beat_ready && walker_axi_beat_ready && mul_axi_beat_ready &&
+          !stream_accept) begin
+        drain_wait <= drain_wait + 1'b1;
+      end else begin
+        drain_wait <= '0;
+      end
+    end
+  end
+
+  // Case equality, so that unknown bits must come back exactly as they arrived.
+  a_delivery_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      stream_accept && slot_order.size() != 0 && !slot_order[0].marker |->
+      expected_beat < arrived_beats[delivery_slot] &&
+      stream_beat.data === arrived_data[delivery_slot][expected_beat])
+  else
+    $error(
+        "beat %0d of slot %0d delivered with data that did not arrive for it",
+        expected_beat,
+        delivery_slot
+    );
+
+  a_slot_free_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      slot_free == (stream_accept && delivery_slot_last))
+  else $error("slot freed other than at its last delivered beat");
+
+  a_head_drains :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) drain_wait < 4'(DRAIN_BOUND))
+  else $error("complete head slot %0d waited %0d cycles", delivery_slot, DRAIN_BOUND);
+
   // SKID AND OUTPUT QUEUE BOUNDS
   for (genvar bank = 0; bank < 2; bank++) begin : g_skid
     a_skid_bound :
@@ -522,5 +585,6 @@ bind shr_axi shr_axi_checker u_axi_checker (
     .skid_write(u_rob.skid_write),
     .out_count(u_rob.out_count),
     .out_push(u_rob.d1_valid),
-    .out_pop(u_rob.u_out_queue.head_pop)
+    .out_pop(u_rob.u_out_queue.head_pop),
+    .slot_free(u_rob.rob_issue_free)
 );

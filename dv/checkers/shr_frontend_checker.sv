@@ -170,6 +170,76 @@ module shr_frontend_checker
     end
   end
 
+  // JOB TABLE ENTRIES
+  // Each tag is free, taken, or issued with its record awaiting the B response. A tag is
+  // taken again only once free, and its record is issued in take order after its job is done.
+  typedef enum logic [1:0] {
+    ENTRY_FREE,
+    ENTRY_TAKEN,
+    ENTRY_ISSUED
+  } entry_e;
+
+  entry_e [JOBS-1:0] entry_state;
+  logic [JOBS-1:0] entry_done;
+  logic [JOBS-1:0][2:0] entry_order;
+  logic [2:0] take_order;
+  logic [2:0] issue_order;
+  logic [2:0] answer_order;
+  logic answer_issued;
+
+  always_comb begin
+    answer_issued = 1'b0;
+    for (int entry = 0; entry < JOBS; entry++) begin
+      if (entry_state[entry] == ENTRY_ISSUED && entry_order[entry] == answer_order) begin
+        answer_issued = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_state  <= {JOBS{ENTRY_FREE}};
+      entry_done   <= '0;
+      take_order   <= '0;
+      issue_order  <= '0;
+      answer_order <= '0;
+    end else begin
+      if (take) begin
+        entry_state[job_alloc] <= ENTRY_TAKEN;
+        entry_done[job_alloc] <= !take_runs;
+        entry_order[job_alloc] <= take_order;
+        take_order <= take_order + 1'b1;
+      end
+      if (walker_fe_done_valid) entry_done[walker_fe_done.job] <= 1'b1;
+      if (output_fe_done_valid) entry_done[output_fe_done.job] <= 1'b1;
+      if (record_issue) begin
+        entry_state[job_write] <= ENTRY_ISSUED;
+        issue_order <= issue_order + 1'b1;
+      end
+      if (axi_fe_b_valid) begin
+        for (int entry = 0; entry < JOBS; entry++) begin
+          if (entry_state[entry] == ENTRY_ISSUED && entry_order[entry] == answer_order) begin
+            entry_state[entry] <= ENTRY_FREE;
+          end
+        end
+        answer_order <= answer_order + 1'b1;
+      end
+    end
+  end
+
+  entry_taken_when_free :
+  assert property (take |-> entry_state[job_alloc] == ENTRY_FREE)
+  else $error("job tag %0d taken before its record was answered", job_alloc);
+  record_of_done_entry :
+  assert property (record_issue |-> entry_state[job_write] == ENTRY_TAKEN && entry_done[job_write])
+  else $error("record issued for tag %0d before its job was done", job_write);
+  record_in_take_order :
+  assert property (record_issue |-> entry_order[job_write] == issue_order)
+  else $error("record issued out of take order");
+  answer_of_issued_record :
+  assert property (axi_fe_b_valid |-> answer_issued)
+  else $error("completion B with no record issued");
+
   // Done reports only for dispatched jobs that passed validation.
   done_walker_runs :
   assert property (walker_fe_done_valid |-> job_runs[walker_fe_done.job]);

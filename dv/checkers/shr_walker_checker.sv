@@ -4,33 +4,40 @@ module shr_walker_checker
 #(
     localparam int unsigned FRAME_HI_BITS = ADDR_W - 9
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   dispatch_ready,
-    input logic                                   done_valid,
-    input logic                                   rd_valid,
-    input logic                                   rd_ready,
-    input rd_req_t                                rd_req,
-    input logic                                   issue_load,
-    input rd_req_t                                issue_req,
-    input logic                                   summary_wr_valid,
-    input logic                                   summary_wr_ready,
-    input wr_beat_t                               summary_wr,
-    input logic                                   list_wr_valid,
-    input logic                                   list_wr_ready,
-    input wr_beat_t                               list_wr,
-    input logic                                   beat_valid,
-    input logic                                   beat_ready,
-    input logic                                   scan_valid,
-    input logic                                   scan_ready,
-    input logic     [     3:0]                    fq_used,
-    input logic     [     3:0]                    fq_key_lead,
-    input logic                                   fq_alloc,
-    input logic                                   fq_space,
-    input logic     [JOBS-1:0]                    hazard_valid,
-    input logic     [JOBS-1:0][FRAME_HI_BITS-1:0] hazard_frame_hi,
-    input logic                                   hazard_make,
-    input job_t                                   job
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            dispatch_ready,
+    input logic                                            done_valid,
+    input logic                                            rd_valid,
+    input logic                                            rd_ready,
+    input rd_req_t                                         rd_req,
+    input logic                                            issue_load,
+    input rd_req_t                                         issue_req,
+    input logic                                            summary_wr_valid,
+    input logic                                            summary_wr_ready,
+    input wr_beat_t                                        summary_wr,
+    input logic                                            list_wr_valid,
+    input logic                                            list_wr_ready,
+    input wr_beat_t                                        list_wr,
+    input logic                                            beat_valid,
+    input logic                                            beat_ready,
+    input logic                                            scan_valid,
+    input logic                                            scan_ready,
+    input logic     [              3:0]                    fq_used,
+    input logic     [              3:0]                    fq_key_lead,
+    input logic                                            fq_alloc,
+    input logic                                            fq_space,
+    input logic     [         JOBS-1:0]                    hazard_valid,
+    input logic     [         JOBS-1:0][FRAME_HI_BITS-1:0] hazard_frame_hi,
+    input logic                                            hazard_make,
+    input logic     [FRAME_HI_BITS-1:0]                    hazard_make_frame_hi,
+    input logic                                            hazard_clear_valid,
+    input job_t                                            hazard_clear_job,
+    input logic     [FRAME_HI_BITS-1:0]                    hazard_summary_frame_hi,
+    input logic                                            hazard_summary_hit,
+    input logic     [FRAME_HI_BITS-1:0]                    hazard_append_frame_hi,
+    input logic                                            hazard_append_hit,
+    input job_t                                            job
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -135,6 +142,51 @@ module shr_walker_checker
                    issue_req.tag.cls inside {CLASS_SUMMARY, CLASS_APPEND_SUMMARY} |->
                    !summary_hazard);
 
+  // HAZARD LOOKUPS AGAINST A MODEL OF THE ENTRIES
+  // An entry lives from the make to the clear of its job; both lookups must see exactly the
+  // live entries of other jobs, so no summary read passes a live append and none waits on a
+  // cleared one.
+  logic [JOBS-1:0] model_live;
+  logic [JOBS-1:0][FRAME_HI_BITS-1:0] model_frame_hi;
+  logic model_summary_hit;
+  logic model_append_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_live <= '0;
+    end else begin
+      if (hazard_clear_valid) model_live[hazard_clear_job] <= 1'b0;
+      if (hazard_make) model_live[job] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hazard_make) model_frame_hi[job] <= hazard_make_frame_hi;
+  end
+
+  always_comb begin
+    model_summary_hit = 1'b0;
+    model_append_hit  = 1'b0;
+    for (int entry = 0; entry < JOBS; entry++) begin
+      if (model_live[entry] && job_t'(entry) != job) begin
+        if (model_frame_hi[entry] == hazard_summary_frame_hi) model_summary_hit = 1'b1;
+        if (model_frame_hi[entry] == hazard_append_frame_hi) model_append_hit = 1'b1;
+      end
+    end
+  end
+
+  hazard_make_clear_apart :
+  assert property (hazard_make && hazard_clear_valid |-> hazard_clear_job != job);
+  hazard_summary_lookup :
+  assert property (hazard_summary_hit == model_summary_hit);
+  hazard_append_lookup :
+  assert property (hazard_append_hit == model_append_hit);
+  hazard_entry_clears :
+  assert property (hazard_clear_valid && !(hazard_make && hazard_clear_job == job) |=>
+                   !hazard_valid[$past(
+      hazard_clear_job
+  )]);
+
   // COVERAGE OF THE STALLS
   hazard_stall_seen :
   cover property (hazard_valid != '0 && !issue_load);
@@ -146,31 +198,38 @@ module shr_walker_checker
 endmodule
 
 bind shr_walker shr_walker_checker u_walker_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .dispatch_ready  (walker_fe_dispatch_ready),
-    .done_valid      (walker_fe_done_valid),
-    .rd_valid        (walker_axi_rd_valid),
-    .rd_ready        (axi_walker_rd_ready),
-    .rd_req          (walker_axi_rd_req),
-    .issue_load      (u_issue.issue_load),
-    .issue_req       (u_issue.issue_req),
-    .summary_wr_valid(walker_axi_summary_wr_valid),
-    .summary_wr_ready(axi_walker_summary_wr_ready),
-    .summary_wr      (walker_axi_summary_wr),
-    .list_wr_valid   (walker_axi_list_wr_valid),
-    .list_wr_ready   (axi_walker_list_wr_ready),
-    .list_wr         (walker_axi_list_wr),
-    .beat_valid      (axi_walker_beat_valid),
-    .beat_ready      (walker_axi_beat_ready),
-    .scan_valid      (topk_walker_scan_valid),
-    .scan_ready      (walker_topk_scan_ready),
-    .fq_used         (u_frame_queue.used),
-    .fq_key_lead     (fq_key_lead),
-    .fq_alloc        (produce),
-    .fq_space        (fq_space),
-    .hazard_valid    (u_hazard.valid_q),
-    .hazard_frame_hi (hazard_frame_hi_q),
-    .hazard_make     (app_key_issue),
-    .job             (job_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .dispatch_ready         (walker_fe_dispatch_ready),
+    .done_valid             (walker_fe_done_valid),
+    .rd_valid               (walker_axi_rd_valid),
+    .rd_ready               (axi_walker_rd_ready),
+    .rd_req                 (walker_axi_rd_req),
+    .issue_load             (u_issue.issue_load),
+    .issue_req              (u_issue.issue_req),
+    .summary_wr_valid       (walker_axi_summary_wr_valid),
+    .summary_wr_ready       (axi_walker_summary_wr_ready),
+    .summary_wr             (walker_axi_summary_wr),
+    .list_wr_valid          (walker_axi_list_wr_valid),
+    .list_wr_ready          (axi_walker_list_wr_ready),
+    .list_wr                (walker_axi_list_wr),
+    .beat_valid             (axi_walker_beat_valid),
+    .beat_ready             (walker_axi_beat_ready),
+    .scan_valid             (topk_walker_scan_valid),
+    .scan_ready             (walker_topk_scan_ready),
+    .fq_used                (u_frame_queue.used),
+    .fq_key_lead            (fq_key_lead),
+    .fq_alloc               (produce),
+    .fq_space               (fq_space),
+    .hazard_valid           (u_hazard.valid_q),
+    .hazard_frame_hi        (hazard_frame_hi_q),
+    .hazard_make            (app_key_issue),
+    .hazard_make_frame_hi   (u_hazard.make_frame_hi),
+    .hazard_clear_valid     (hazard_clear_valid),
+    .hazard_clear_job       (hazard_clear_job),
+    .hazard_summary_frame_hi(u_hazard.summary_frame_hi),
+    .hazard_summary_hit     (p1_sum_hazard),
+    .hazard_append_frame_hi (u_hazard.append_frame_hi),
+    .hazard_append_hit      (app_sum_hazard),
+    .job                    (job_q)
 );
