@@ -14,7 +14,7 @@ from pathlib import Path
 FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent.parent
 PROOFS = ["fifo", "axi_queue", "mul_queue", "walker_hazard", "frontend_jobs", "axi_rd_issue",
-          "axi_rob"]
+          "axi_rob", "axi_rob_cover"]
 STATUS = re.compile(r"DONE \((\w+), rc=\d+\)")
 
 
@@ -22,7 +22,9 @@ def read_options(sby_text):
     mode = re.search(r"^mode\s+(\w+)", sby_text, re.M).group(1)
     depth = re.search(r"^depth\s+(\d+)", sby_text, re.M)
     engine = re.search(r"^\[engines\]\s*\n(.+)$", sby_text, re.M).group(1).strip()
-    if mode == "prove" and engine.startswith("smtbmc"):
+    if mode == "cover":
+        kind = f"cover, depth {depth.group(1) if depth else 20}"
+    elif mode == "prove" and engine.startswith("smtbmc"):
         kind = f"k-induction, depth {depth.group(1) if depth else 20}"
     elif mode == "prove":
         kind = "unbounded"

@@ -203,7 +203,8 @@ module shr_axi_rob_formal
   assign ar_slot = arid[SLOT_BITS-1:0];
   assign r_take = rvalid && rready;
   assign beat_take = |(out_valid &{mul_ready, walker_ready, fe_ready});
-  assign beat = out_beat[0];
+  assign beat = out_valid[LANE_MUL] ? out_beat[LANE_MUL] :
+      out_valid[LANE_WALKER] ? out_beat[LANE_WALKER] : out_beat[LANE_FE];
   assign head_slot = deliver_index[SLOT_BITS-1:0];
   assign head_last = shadow_marker[head_slot] || deliver_beat == shadow_len[head_slot];
   assign head_complete = deliver_index != accept_index && (shadow_marker[head_slot] ||
@@ -324,6 +325,9 @@ module shr_axi_rob_formal
         end
       end
       assert (slot_free == (beat_take && head_last));
+
+      // both slots reused within the bound of the check
+      cover (deliver_index == INDEX_BITS'(2 * SLOTS));
 
       // a complete slot at the head drains within the bound
       assert (drain_wait < WAIT_BITS'(DRAIN_BOUND));
