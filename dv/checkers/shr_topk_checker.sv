@@ -16,7 +16,20 @@ module shr_topk_checker
     input logic                op_enter,
     input logic                record_busy,
     input logic                record_done,
-    input logic                heap_ram_conflict
+    input logic                heap_ram_conflict,
+    input logic                score_in,
+    input logic                opening,
+    input logic                do_replace,
+    input entry_t              item,
+    input entry_t              root,
+    input logic                heap_busy,
+    input entry_t              level0_entries        [ 1],
+    input entry_t              level1_entries        [ 2],
+    input entry_t              level2_entries        [ 4],
+    input entry_t              level3_entries        [ 8],
+    input entry_t              level4_entries        [16],
+    input entry_t              level5_entries        [32],
+    input entry_t              level6_entries        [64]
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -67,6 +80,60 @@ module shr_topk_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !heap_ram_conflict)
   else $error("two accesses to the level-7 RAM in one cycle");
 
+  // HEAP ORDER AND KEPT SET
+  // With no operation in flight, no entry of the flop levels (positions 1 to 127) ranks below its
+  // parent, so the root is the weakest entry kept there. The root also ranks above every score of
+  // the job that was dropped or evicted, so the kept set is exactly the k highest.
+  localparam int unsigned FLOP_POSITIONS = 127;
+
+  entry_t flop_heap[1:FLOP_POSITIONS];
+  logic heap_ordered;
+  logic dropped_valid;
+  entry_t dropped_best;
+
+  always_comb begin
+    flop_heap[1] = level0_entries[0];
+    for (int node = 0; node < 2; node++) flop_heap[2+node] = level1_entries[node];
+    for (int node = 0; node < 4; node++) flop_heap[4+node] = level2_entries[node];
+    for (int node = 0; node < 8; node++) flop_heap[8+node] = level3_entries[node];
+    for (int node = 0; node < 16; node++) flop_heap[16+node] = level4_entries[node];
+    for (int node = 0; node < 32; node++) flop_heap[32+node] = level5_entries[node];
+    for (int node = 0; node < 64; node++) flop_heap[64+node] = level6_entries[node];
+    heap_ordered = 1'b1;
+    for (int position = 2; position <= FLOP_POSITIONS; position++) begin
+      if (node_t'(position) <= count && entry_below(
+              flop_heap[position], flop_heap[position/2]
+          )) begin
+        heap_ordered = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_valid <= 1'b0;
+    end else if (score_in && opening) begin
+      dropped_valid <= 1'b0;
+    end else if (score_in && !op_enter) begin
+      dropped_valid <= 1'b1;
+      if (!dropped_valid || entry_below(dropped_best, item)) dropped_best <= item;
+    end else if (op_enter && do_replace) begin
+      dropped_valid <= 1'b1;
+      if (!dropped_valid || entry_below(dropped_best, root)) dropped_best <= root;
+    end
+  end
+
+  heap_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !heap_busy |-> heap_ordered)
+  else $error("heap entry ranks below its parent with %0d entries", count);
+
+  root_above_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !heap_busy && dropped_valid && count != '0 |-> entry_below(
+      dropped_best, root
+  ))
+  else $error("a dropped or evicted score ranks above the root");
+
   // SCAN OUTPUT
   scan_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -107,4 +174,13 @@ module shr_topk_checker
 
 endmodule
 
-bind shr_topk shr_topk_checker u_shr_topk_checker (.*);
+bind shr_topk shr_topk_checker u_shr_topk_checker (
+    .*,
+    .level0_entries(u_heap.g_level[0].u_level.entries),
+    .level1_entries(u_heap.g_level[1].u_level.entries),
+    .level2_entries(u_heap.g_level[2].u_level.entries),
+    .level3_entries(u_heap.g_level[3].u_level.entries),
+    .level4_entries(u_heap.g_level[4].u_level.entries),
+    .level5_entries(u_heap.g_level[5].u_level.entries),
+    .level6_entries(u_heap.u_tail.u_level6.entries)
+);

@@ -14,7 +14,7 @@ from pathlib import Path
 FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent.parent
 PROOFS = ["fifo", "axi_queue", "mul_queue", "walker_hazard", "frontend_jobs", "axi_rd_issue",
-          "axi_rob", "axi_rob_cover"]
+          "axi_rob", "axi_rob_cover", "topk_levels", "topk_levels_cover"]
 STATUS = re.compile(r"DONE \((\w+), rc=\d+\)")
 
 
@@ -103,13 +103,13 @@ def main():
     total = time.monotonic() - started
 
     failed = 0
-    print(f"{'proof':<16}{'engine':<16}{'mode':<26}{'seconds':>8}  result")
+    print(f"{'proof':<20}{'engine':<16}{'mode':<26}{'seconds':>8}  result")
     for (name, sby_file, _), (_, status, seconds) in zip(runs, results):
         _, kind, engine = read_options(Path(sby_file).read_text())
         verdict = "ok" if status == expected else "FAILED"
         if status != expected:
             failed += 1
-        print(f"{name:<16}{engine:<16}{kind:<26}{seconds:8.1f}  {status} ({verdict})")
+        print(f"{name:<20}{engine:<16}{kind:<26}{seconds:8.1f}  {status} ({verdict})")
     print(f"total {total:.1f} s wall clock, {len(runs) - failed} of {len(runs)} as expected")
     return 1 if failed else 0
 
