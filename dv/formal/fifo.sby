@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 8
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL --top shr_fifo_formal shr_fifo.sv shr_fifo_formal.sv

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 8
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL --top shr_mul_queue_formal shr_mul_queue.sv shr_mul_queue_formal.sv

@@ -13,8 +13,9 @@ from pathlib import Path
 
 FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent.parent
-PROOFS = ["fifo", "axi_queue", "mul_queue", "walker_hazard", "frontend_jobs", "axi_rd_issue",
-          "axi_rob", "axi_rob_cover", "topk_levels", "topk_levels_cover"]
+# The bounded checks run longest, so they start first.
+PROOFS = ["topk_levels", "axi_rob", "topk_levels_cover", "axi_rob_cover", "axi_rd_issue",
+          "frontend_jobs", "axi_queue", "fifo", "mul_queue", "walker_hazard"]
 STATUS = re.compile(r"DONE \((\w+), rc=\d+\)")
 
 
@@ -71,7 +72,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--limit", type=int, default=240, help="seconds allowed per proof")
+    parser.add_argument("--limit", type=int, default=300, help="seconds allowed per proof")
     parser.add_argument("--faults", action="store_true",
                         help="run each deliberate test fault and expect its proof to fail")
     parser.add_argument("proofs", nargs="*", default=PROOFS)

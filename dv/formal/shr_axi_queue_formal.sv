@@ -84,9 +84,18 @@ module shr_axi_queue_formal #(
   end
 
   // PROPERTIES
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      assert (count == COUNT_W'(push_index - pop_index));
+  localparam int unsigned BUFFER = DEPTH - 1;
+  localparam int unsigned PTR_W = BUFFER > 1 ? $clog2(BUFFER) : 1;
+
+  logic [INDEX_BITS-1:0] track_offset;
+  logic [       PTR_W:0] track_slot;
+
+  assign track_offset = track_index - pop_index;
+  assign track_slot   = (PTR_W + 1)'((32'(u_queue.buffer_read) + 32'(track_offset) - 1) % BUFFER);
+
+  always_comb begin
+    if (started) begin
+      assert (INDEX_BITS'(count) == INDEX_BITS'(push_index - pop_index));
       assert (count <= COUNT_W'(DEPTH));
       assert ((pop_valid != '0) == (count != '0));
       assert ((pop_valid & (pop_valid - 1'b1)) == '0);
@@ -94,6 +103,22 @@ module shr_axi_queue_formal #(
         assert (track_held);
         assert (pop_data == track_data);
         assert (pop_valid == track_lane);
+      end
+
+      // The buffer ring and the tracked entry's place in it, for the induction.
+      assert (u_queue.buffer_read < PTR_W'(BUFFER) && u_queue.buffer_write < PTR_W'(BUFFER));
+      assert (32'(u_queue.buffer_write) ==
+              (32'(u_queue.buffer_read) + 32'(u_queue.buffer_count)) % BUFFER);
+      assert (u_queue.buffer_count == '0 || pop_valid != '0);
+      for (int position = 0; position < BUFFER; position++) begin
+        if (COUNT_W'(position) < u_queue.buffer_count) begin
+          assert ($countones(u_queue.buffer[(32'(u_queue.buffer_read)+position)%BUFFER].lane) == 1);
+        end
+      end
+      assert (track_held == (track_offset < INDEX_BITS'(count)));
+      if (track_held && track_offset != '0) begin
+        assert (u_queue.buffer[track_slot[PTR_W-1:0]].data == track_data);
+        assert (u_queue.buffer[track_slot[PTR_W-1:0]].lane == track_lane);
       end
     end
   end

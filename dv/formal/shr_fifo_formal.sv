@@ -73,15 +73,34 @@ module shr_fifo_formal #(
   end
 
   // PROPERTIES
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      assert (count == COUNT_BITS'(push_index - pop_index));
-      assert (pop_valid == (count != '0));
+  // push_ready rises on the first edge after reset.
+  logic settled;
+  logic [INDEX_BITS-1:0] track_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
+  assign track_offset = track_index - pop_index;
+
+  always_comb begin
+    if (started) begin
+      assert (INDEX_BITS'(count) == INDEX_BITS'(push_index - pop_index));
       assert (count <= COUNT_BITS'(DEPTH));
-      if (started && rst_n) assert (push_ready == (count != COUNT_BITS'(DEPTH)) || !$past(rst_n));
+      assert (pop_valid == (count != '0));
+      assert (push_ready == (settled && count != COUNT_BITS'(DEPTH)));
       if (pop && pop_index == track_index) begin
         assert (track_held);
         assert (pop_data == track_data);
+      end
+
+      // The ring and the tracked entry's place in it, for the induction.
+      assert (32'(u_fifo.read_pointer) < DEPTH);
+      assert (32'(u_fifo.write_pointer) == (32'(u_fifo.read_pointer) + 32'(count)) % DEPTH);
+      assert (track_held == (track_offset < INDEX_BITS'(count)));
+      if (track_held) begin
+        assert (u_fifo.entries[(32'(u_fifo.read_pointer)+32'(track_offset))%DEPTH] == track_data);
       end
     end
   end

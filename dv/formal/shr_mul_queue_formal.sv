@@ -73,14 +73,23 @@ module shr_mul_queue_formal #(
   end
 
   // PROPERTIES
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
+  logic [INDEX_BITS-1:0] track_offset;
+  assign track_offset = track_index - pop_index;
+
+  always_comb begin
+    if (started) begin
+      assert (INDEX_BITS'(held) == INDEX_BITS'(push_index - pop_index));
       assert (held <= COUNT_BITS'(DEPTH));
       assert (out_valid == (held != '0));
       if (out_valid && pop_index == track_index) begin
         assert (track_held);
         assert (out_data == track_data);
       end
+
+      // The count and the tracked entry's place in the shift register, for the induction.
+      assert (u_queue.count_q == held);
+      assert (track_held == (track_offset < INDEX_BITS'(held)));
+      if (track_held) assert (u_queue.entry_q[track_offset] == track_data);
     end
   end
 `endif
