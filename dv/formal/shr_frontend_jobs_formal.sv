@@ -38,7 +38,7 @@ module shr_frontend_jobs_formal
   always_comb assume (rst_n == started);
 
   // ENTRY MODEL
-  // Every take is numbered; records must be issued and answered in that order.
+  // Every take is numbered, and records must be issued and answered in that order.
   entry_e [JOBS-1:0] entry_state;
   logic [JOBS-1:0] entry_runs;
   logic [JOBS-1:0] entry_done;

@@ -1,5 +1,4 @@
-// Formal harness of the heap's level stages: levels 0 to 2 chained as in the heap, with the
-// selector's insert and replace rule in front.
+// Formal harness of heap levels 0 to 2, chained as in the heap, behind the selector's rule.
 module shr_topk_levels_formal
   import shr_pkg::*;
   import shr_topk_pkg::*;
