@@ -3,9 +3,10 @@ module shr_topk_level
   import shr_pkg::*;
   import shr_topk_pkg::*;
 #(
-    parameter  int unsigned LEVEL       = 0,
-    parameter  bit          DEFER_WRITE = 1'b1,
-    localparam int unsigned NODES       = 2 ** LEVEL
+    parameter  int unsigned LEVEL        = 0,
+    parameter  bit          DEFER_WRITE  = 1'b1,
+    parameter  bit          EARLY_CHILD0 = 1'b0,
+    localparam int unsigned NODES        = 2 ** LEVEL
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,10 @@ module shr_topk_level
 
     output node_t        child_node,
     input  entry_t [1:0] child_entries,
+    // Child 0 ranks below the item, read only with EARLY_CHILD0.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         child0_below,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // A level reads only the index bits of the node below it, and the root reads none.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,7 +45,10 @@ module shr_topk_level
   logic replace_move;
 
   logic write_node;
+  // A deferred level picks its entry in the write cycle and does not read this one.
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_t write_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic walk_on;
   entry_t carry_entry;
   node_t walk_node;
@@ -72,7 +80,15 @@ module shr_topk_level
   assign at_target = op.target_level == LEVEL_W'(LEVEL);
   assign toward_right = op.path[NODE_W-2-LEVEL];
   assign insert_swap = entry_below(op.item, own_entry);
-  assign replace_move = has_child0 && entry_below(weaker_child, op.item);
+  if (EARLY_CHILD0) begin : g_early_child0
+    // Child 0 was compared with the item a cycle before, so the late child 1 meets two compares
+    // side by side instead of two in a row.
+    logic child1_below;
+    assign child1_below = entry_below(child_entries[1], op.item);
+    assign replace_move = has_child0 && (pick_child1 ? child1_below : child0_below);
+  end else begin : g_child_compare
+    assign replace_move = has_child0 && entry_below(weaker_child, op.item);
+  end
 
   always_comb begin
     write_node = 1'b0;
@@ -122,12 +138,22 @@ module shr_topk_level
       end
     end
 
+    // The candidates load on the operation's valid and the choice between them is made in the
+    // write cycle, so neither compare reaches these flops' enables or a wide select before them.
+    logic   store_use_child;
+    entry_t store_item;
+    entry_t store_child;
+
     always_ff @(posedge clk) begin
-      if (write_valid) begin
-        store_node  <= op.node;
-        store_entry <= write_entry;
+      if (op_valid) begin
+        store_node <= op.node;
+        store_item <= op.item;
+        store_child <= weaker_child;
+        store_use_child <= op.replace && replace_move;
       end
     end
+
+    assign store_entry = store_use_child ? store_child : store_item;
   end else begin : g_direct
     assign store_valid = write_valid;
     assign store_node  = op.node;
