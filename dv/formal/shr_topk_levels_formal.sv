@@ -68,6 +68,7 @@ module shr_topk_levels_formal
         .op           (op),
         .child_node   (child_node[level]),
         .child_entries(child_entries[level]),
+        .child0_below (1'b0),
         .read_node    (read_node),
         .read_entries (read_entries),
         .next_valid   (next_valid[level]),
