@@ -219,7 +219,7 @@ it runs in each unit and top-level test:
      - Assertions
    * - Queues
      - ``shr_queue_checker``
-     - ``queue_no_overflow``, ``queue_head_when_filled``,
+     - ``queue_no_overflow``, ``queue_count``, ``queue_head_when_filled``,
        ``queue_pop_in_order`` against a shadow queue, bound into
        ``shr_fifo``, ``shr_axi_queue`` and ``shr_mul_queue``
    * - Hazard table
@@ -237,8 +237,10 @@ it runs in each unit and top-level test:
        ``root_above_dropped``, with the existing ``heap_size``
    * - Read issue and reorder buffer
      - ``shr_axi_checker``
-     - ``a_delivery_data``, ``a_slot_free_at_last``, ``a_head_drains``, with
-       the existing ``a_id_once``, ``a_r_known_id`` and ``a_delivery_order``
+     - ``a_one_port``, ``a_slot_ring_order``, ``a_ar_per_burst``,
+       ``a_delivery_lane``, ``a_delivery_data``, ``a_slot_free_at_last``,
+       ``a_head_drains``, with the existing ``a_id_once``, ``a_r_known_id``,
+       ``a_delivery_order`` and the slot count
 
 Deliberate test faults
 ----------------------

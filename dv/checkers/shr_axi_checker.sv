@@ -87,7 +87,8 @@ module shr_axi_checker
     input logic [OUT_COUNT_W-1:0] out_count,
     input logic out_push,
     input logic out_pop,
-    input logic slot_free
+    input logic slot_free,
+    input logic [SLOT_W-1:0] alloc_slot
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -364,6 +365,55 @@ module shr_axi_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) stream_accept |-> delivery_in_order)
   else $error("beat delivered out of slot order");
 
+  // SLOT RING AND AR PER BURST
+  // Slots are taken in ring order from one port at a time, and each burst gets one AR of its own
+  // length while an end marker gets none.
+  logic [SLOT_W-1:0] accept_slot;
+  len_t [ROB_SLOTS-1:0] request_len;
+  logic [ROB_SLOTS-1:0] request_marker;
+  logic [2:0] stream_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_slot <= '0;
+    end else if (request_accept) begin
+      accept_slot <= accept_slot + 1'b1;
+      request_len[accept_slot] <= request.len;
+      request_marker[accept_slot] <= request.tag.cls == CLASS_END_ATTEND ||
+          request.tag.cls == CLASS_END_APPEND;
+    end
+  end
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(fe_axi_rd_valid && axi_fe_rd_ready && walker_axi_rd_valid && axi_walker_rd_ready))
+  else $error("both read ports taken in one cycle");
+
+  a_slot_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      request_accept |-> alloc_slot == accept_slot)
+  else $error("slot %0d taken out of ring order", alloc_slot);
+
+  a_ar_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      ar_accept |-> !request_marker[m_axi_arid] && m_axi_arlen == 8'(request_len[m_axi_arid]))
+  else $error("AR for slot %0d is an end marker or has another length", m_axi_arid);
+
+  // DELIVERY LANES
+  always_comb begin
+    stream_lane = 3'b100;
+    if (stream_beat.tag.cls == CLASS_DESC) stream_lane = 3'b001;
+    else if (stream_beat.tag.cls inside {CLASS_BT_PASS1, CLASS_BT_PASS2, CLASS_BT_APPEND,
+        CLASS_APPEND_KEY, CLASS_APPEND_SUMMARY, CLASS_END_APPEND})
+      stream_lane = 3'b010;
+  end
+
+  a_delivery_lane :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      stream_accept |-> {axi_mul_beat_valid, axi_walker_beat_valid, axi_fe_beat_valid} ==
+          stream_lane)
+  else $error("beat of class %0d delivered to the wrong consumer", stream_beat.tag.cls);
+
   // DELIVERED DATA AND DRAIN
   // The head slot follows the ring, and each beat it delivers carries the data that arrived
   // for it. A complete head slot drains within DRAIN_BOUND cycles while every consumer is ready.
@@ -586,5 +636,6 @@ bind shr_axi shr_axi_checker u_axi_checker (
     .out_count(u_rob.out_count),
     .out_push(u_rob.d1_valid),
     .out_pop(u_rob.u_out_queue.head_pop),
-    .slot_free(u_rob.rob_issue_free)
+    .slot_free(u_rob.rob_issue_free),
+    .alloc_slot(u_rd_issue.issue_rob_alloc_slot)
 );

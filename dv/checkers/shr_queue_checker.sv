@@ -5,13 +5,14 @@ module shr_queue_checker #(
     localparam int unsigned POINTER_BITS = DEPTH > 1 ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1)
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             push,
-    input logic [WIDTH-1:0] push_data,
-    input logic             pop,
-    input logic             head_valid,
-    input logic [WIDTH-1:0] head_data
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  push,
+    input logic [     WIDTH-1:0] push_data,
+    input logic                  pop,
+    input logic                  head_valid,
+    input logic [     WIDTH-1:0] head_data,
+    input logic [COUNT_BITS-1:0] count
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -63,6 +64,10 @@ module shr_queue_checker #(
   assert property (push |-> shadow_count != COUNT_BITS'(DEPTH) || pop)
   else $error("push into a full queue");
 
+  queue_count :
+  assert property (count == shadow_count)
+  else $error("queue occupancy %0d differs from pushes minus pops", count);
+
   queue_head_when_filled :
   assert property (head_valid == (shadow_count != '0))
   else $error("queue head valid disagrees with its occupancy");
@@ -84,7 +89,8 @@ bind shr_fifo shr_queue_checker #(
     .push_data (push_data),
     .pop       (pop_valid && pop_ready),
     .head_valid(pop_valid),
-    .head_data (pop_data)
+    .head_data (pop_data),
+    .count     (count)
 );
 
 bind shr_axi_queue shr_queue_checker #(
@@ -97,7 +103,8 @@ bind shr_axi_queue shr_queue_checker #(
     .push_data ({push_lane, push_data}),
     .pop       (|(pop_valid & pop_ready)),
     .head_valid(|pop_valid),
-    .head_data ({pop_valid, pop_data})
+    .head_data ({pop_valid, pop_data}),
+    .count     (count)
 );
 
 bind shr_mul_queue shr_queue_checker #(
@@ -110,5 +117,6 @@ bind shr_mul_queue shr_queue_checker #(
     .push_data (push_data),
     .pop       (out_valid && out_ready),
     .head_valid(out_valid),
-    .head_data (out_data)
+    .head_data (out_data),
+    .count     (count_q)
 );
