@@ -439,7 +439,7 @@ module shr_axi_checker
       delivery_slot <= '0;
       drain_wait <= '0;
     end else begin
-      if (ar_accept) arrived_beats[m_axi_arid] <= '0;
+      if (request_accept) arrived_beats[accept_slot] <= '0;
       if (r_accept) begin
         arrived_data[m_axi_rid][arrived_beats[m_axi_rid][LEN_W-1:0]] <= m_axi_rdata;
         arrived_beats[m_axi_rid] <= arrived_beats[m_axi_rid] + 1'b1;
