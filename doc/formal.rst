@@ -42,46 +42,46 @@ Proofs
      - ``shr_mul_queue``
      - 3 entries of 4 bits
      - smtbmc with yices, k-induction of depth 8
-     - 2 s
+     - 3 s
    * - ``walker_hazard``
      - ``shr_walker_hazard``
      - 4 entries, 3-bit frames
      - abc pdr, unbounded
-     - 4 s
+     - 3 s
    * - ``frontend_jobs``
      - ``shr_frontend``, whole
      - shipped size (4 job tags)
      - smtbmc with yices, k-induction of depth 12
-     - 14 s
+     - 12 s
    * - ``axi_rd_issue``
      - ``shr_axi_rd_issue``
      - 4 slots
      - abc pdr, unbounded
-     - 30 s
+     - 22 s
    * - ``axi_rob``
      - ``shr_axi_rd_issue`` and ``shr_axi_rob``
      - 2 slots, bursts of 1 or 2 beats
      - abc bmc3, bounded to 16 cycles
-     - 58 s
+     - 47 s
    * - ``axi_rob_cover``
      - as ``axi_rob``
      - as ``axi_rob``
      - smtbmc with yices, cover to 16 cycles
-     - 15 s
+     - 11 s
    * - ``topk_levels``
      - three ``shr_topk_level`` stages
      - 7 positions, k of 1 to 7, ranks 0 to 3, pages 0 to 15
      - abc bmc3, bounded to 20 cycles
-     - 99 s
+     - 80 s
    * - ``topk_levels_cover``
      - as ``topk_levels``
      - as ``topk_levels``
      - smtbmc with yices, cover to 20 cycles
-     - 16 s
+     - 13 s
 
 Run times are wall-clock seconds of one ``make formal`` with the ten proofs
-sharing four cores while the machine carried other work (load average 25 on
-8 cores), so they are upper figures. The whole target took 99 seconds. The
+sharing four cores while the machine carried other work (load average 33 on
+8 cores), so they are upper figures. The whole target took 80 seconds. The
 two bounded checks start first because they run longest.
 
 Queues
@@ -294,3 +294,6 @@ Not covered
   RAM level and the leaf (positions 128 to 256).
 * The heap and the reorder buffer are proved to a bound of 20 and 16 cycles.
 * Dispatch order of the job table is checked in simulation only.
+* With the ``walker_hazard`` fault applied, the walker unit test (seed 1)
+  still passed, because it never makes an entry in the cycle another job's
+  entry clears. Only the proof covers that case.
