@@ -7,4 +7,5 @@ rtl/common/shr_fp32_mul.sv
 rtl/common/shr_ram_1p.sv
 rtl/common/shr_clock_gate.sv
 rtl/common/shr_reset_sync.sv
+rtl/common/shr_delay_line.sv
 rtl/common/shr_fifo.sv

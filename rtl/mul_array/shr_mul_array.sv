@@ -281,7 +281,7 @@ module shr_mul_array
     lane_meta_s0.header.shift = token_s0 == '0 ? softmax_mul_prob.shift : '0;
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(lane_meta_t)),
       .STAGES(LANE_STAGES)
   ) u_lane_meta (
@@ -361,7 +361,7 @@ module shr_mul_array
   tree_meta_t tree_meta;
   logic       tree_busy;
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(tree_meta_t)),
       .STAGES(1)
   ) u_summary_meta (
@@ -374,7 +374,7 @@ module shr_mul_array
       .busy     (summary_busy)
   );
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(tree_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_key_meta (
@@ -387,7 +387,7 @@ module shr_mul_array
       .busy     (key_busy)
   );
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(tree_meta_t)),
       .STAGES(ADD_STAGES * (TREE_LEVELS - 1))
   ) u_tree_meta (

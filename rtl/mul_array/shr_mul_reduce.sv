@@ -61,7 +61,7 @@ module shr_mul_reduce
     );
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(pair_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_meta_a (
@@ -101,7 +101,7 @@ module shr_mul_reduce
     );
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(half_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_meta_b (
@@ -147,7 +147,7 @@ module shr_mul_reduce
     );
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(item_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_meta_c (

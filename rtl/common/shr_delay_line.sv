@@ -1,5 +1,5 @@
 // Valid and sideband delay line that matches a fixed pipeline latency.
-module shr_mul_delay #(
+module shr_delay_line #(
     parameter int unsigned WIDTH  = 8,
     parameter int unsigned STAGES = 2
 ) (
