@@ -57,8 +57,8 @@ module shr_output
   end
 
   // ACCUMULATORS
-  // A group's accumulators are reused every four beats, and the three-cycle adders write them
-  // back before the next beat of that group reads them. A group not yet written in this job
+  // A group's accumulators are reused every four beats, and the adders, with a latency of at
+  // most three, write them back before the next beat of that group reads them. A group not yet written in this job
   // reads as +0, so no clear of the whole array is needed between jobs.
   fp32_t [HEADS-1:0][GROUPS-1:0][GROUP_CHANNELS-1:0] accumulators;
   logic [HEADS-1:0][GROUPS-1:0] fresh;
@@ -98,36 +98,30 @@ module shr_output
   end
 
   // Group of each beat beside the adders
-  logic issue_s0;
-  logic issue_s1;
-  logic issue_s2;
-  logic [GROUP_W-1:0] group_s0;
-  logic [GROUP_W-1:0] group_s1;
-  logic [GROUP_W-1:0] group_s2;
+  logic adds_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic group_valid;  // each lane's own out_valid marks its write
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GROUP_W-1:0] group_done;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_s0 <= 1'b0;
-      issue_s1 <= 1'b0;
-      issue_s2 <= 1'b0;
-    end else begin
-      issue_s0 <= lane_issue != '0;
-      issue_s1 <= issue_s0;
-      issue_s2 <= issue_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lane_issue != '0) group_s0 <= mul_output_product.group;
-    if (issue_s0) group_s1 <= group_s0;
-    if (issue_s1) group_s2 <= group_s1;
-  end
+  shr_delay_line #(
+      .WIDTH (GROUP_W),
+      .STAGES(FP32_ADD_LATENCY)
+  ) u_group_line (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lane_issue != '0),
+      .in_data  (mul_output_product.group),
+      .out_valid(group_valid),
+      .out_data (group_done),
+      .busy     (adds_busy)
+  );
 
   always_ff @(posedge clk) begin
     for (int unsigned head = 0; head < HEADS; head++) begin
       for (int unsigned group = 0; group < GROUPS; group++) begin
         for (int unsigned lane = 0; lane < GROUP_CHANNELS; lane++) begin
-          if (add_out_valid[head][lane] && group_s2 == GROUP_W'(group)) begin
+          if (add_out_valid[head][lane] && group_done == GROUP_W'(group)) begin
             accumulators[head][group][lane] <= add_out_sum[head][lane];
           end
         end
@@ -199,7 +193,7 @@ module shr_output
   done_t writer_report;
 
   assign sums_match = sums_held && sums_job == marker_job;
-  assign drained = state == STATE_DRAIN && !issue_s0 && !issue_s1 && !issue_s2 && !writer_busy;
+  assign drained = state == STATE_DRAIN && !adds_busy && !writer_busy;
   assign error_done = drained && marker_status != STATUS_OK;
   assign recip_start = drained && marker_status == STATUS_OK && sums_match;
   assign writer_start = state == STATE_RECIP && recip_done;

@@ -59,35 +59,62 @@ module shr_output_recip
   end
 
   // SHARED MULTIPLIER
-  // The first products return three cycles after issue and the Newton products three cycles
-  // after that, by when the last of at most four first products has gone in.
+  // The Newton operand 2 - l * r0 is registered before it enters the multiplier, because the
+  // adder's last stage and the operand select do not fit in one cycle. The first Newton
+  // operand comes a multiply and an add after the first issue, by when the last of at most
+  // four first products has gone in.
+  typedef struct packed {
+    logic newton;  // r0 * (2 - l * r0)
+    logic [HEAD_W-1:0] head;
+  } mul_tag_t;
+
   logic mul_in_valid;
   fp32_t mul_in_a;
   fp32_t mul_in_b;
+  mul_tag_t mul_in_tag;
   logic mul_out_valid;
   fp32_t mul_out_product;
   /* verilator lint_off UNUSEDSIGNAL */
   bf16_t mul_out_product_bf16;  // the reciprocal needs only the FP32 product
+  logic mul_tag_valid;  // the multiplier's own out_valid is used
+  logic add_tag_valid;  // the adder's own out_valid is used
+  logic mul_busy;
+  logic add_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+  mul_tag_t mul_out_tag;
   logic add_in_valid;
   fp32_t add_in_b;
   logic add_out_valid;
   fp32_t add_out_sum;
+  logic [HEAD_W-1:0] add_out_head;
+  logic newton_valid_q;
+  fp32_t newton_operand_q;
+  logic [HEAD_W-1:0] newton_head_q;
 
-  logic [2:0] mul_newton_tag;  // set for r0 * (2 - l * r0)
-  logic [2:0][HEAD_W-1:0] mul_head_tag;
-  logic [2:0][HEAD_W-1:0] add_head_tag;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) newton_valid_q <= 1'b0;
+    else newton_valid_q <= add_out_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (add_out_valid) begin
+      newton_operand_q <= add_out_sum;
+      newton_head_q <= add_out_head;
+    end
+  end
 
   always_comb begin
-    mul_in_valid = issuing || add_out_valid;
-    if (add_out_valid) begin
-      mul_in_a = seed[add_head_tag[2]];
-      mul_in_b = add_out_sum;
+    mul_in_valid = issuing || newton_valid_q;
+    if (newton_valid_q) begin
+      mul_in_a   = seed[newton_head_q];
+      mul_in_b   = newton_operand_q;
+      mul_in_tag = '{newton: 1'b1, head: newton_head_q};
     end else begin
-      mul_in_a = sums[issue_head];
-      mul_in_b = seed[issue_head];
+      mul_in_a   = sums[issue_head];
+      mul_in_b   = seed[issue_head];
+      mul_in_tag = '{newton: 1'b0, head: issue_head};
     end
-    add_in_valid = mul_out_valid && !mul_newton_tag[2];
+    add_in_valid = mul_out_valid && !mul_out_tag.newton;
     add_in_b = {~mul_out_product[31], mul_out_product[30:0]};
   end
 
@@ -113,43 +140,40 @@ module shr_output_recip
   );
 
   // TAGS BESIDE THE ARITHMETIC
-  logic [1:0] mul_tag_valid;
-  logic [1:0] add_tag_valid;
+  shr_delay_line #(
+      .WIDTH ($bits(mul_tag_t)),
+      .STAGES(shr_fp_pkg::FP32_MUL_LATENCY)
+  ) u_mul_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mul_in_valid),
+      .in_data  (mul_in_tag),
+      .out_valid(mul_tag_valid),
+      .out_data (mul_out_tag),
+      .busy     (mul_busy)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mul_tag_valid <= '0;
-      add_tag_valid <= '0;
-    end else begin
-      mul_tag_valid <= {mul_tag_valid[0], mul_in_valid};
-      add_tag_valid <= {add_tag_valid[0], add_in_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_in_valid) begin
-      mul_newton_tag[0] <= add_out_valid;
-      mul_head_tag[0]   <= add_out_valid ? add_head_tag[2] : issue_head;
-    end
-    for (int unsigned stage = 1; stage < 3; stage++) begin
-      if (mul_tag_valid[stage-1]) begin
-        mul_newton_tag[stage] <= mul_newton_tag[stage-1];
-        mul_head_tag[stage]   <= mul_head_tag[stage-1];
-      end
-    end
-    if (add_in_valid) add_head_tag[0] <= mul_head_tag[2];
-    if (add_tag_valid[0]) add_head_tag[1] <= add_head_tag[0];
-    if (add_tag_valid[1]) add_head_tag[2] <= add_head_tag[1];
-  end
+  shr_delay_line #(
+      .WIDTH (HEAD_W),
+      .STAGES(shr_fp_pkg::FP32_ADD_LATENCY)
+  ) u_add_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (add_in_valid),
+      .in_data  (mul_out_tag.head),
+      .out_valid(add_tag_valid),
+      .out_data (add_out_head),
+      .busy     (add_busy)
+  );
 
   // RESULTS
   // Zero, infinite and NaN sums bypass the Newton step.
   always_ff @(posedge clk) begin
-    if (mul_out_valid && mul_newton_tag[2]) begin
-      if (sums[mul_head_tag[2]][30:23] == '0) recip[mul_head_tag[2]] <= FP32_POS_INF;
-      else if (sums[mul_head_tag[2]][30:0] == {EXP_MAX, 23'd0}) recip[mul_head_tag[2]] <= '0;
-      else if (sums[mul_head_tag[2]][30:23] == EXP_MAX) recip[mul_head_tag[2]] <= FP32_QNAN;
-      else recip[mul_head_tag[2]] <= mul_out_product;
+    if (mul_out_valid && mul_out_tag.newton) begin
+      if (sums[mul_out_tag.head][30:23] == '0) recip[mul_out_tag.head] <= FP32_POS_INF;
+      else if (sums[mul_out_tag.head][30:0] == {EXP_MAX, 23'd0}) recip[mul_out_tag.head] <= '0;
+      else if (sums[mul_out_tag.head][30:23] == EXP_MAX) recip[mul_out_tag.head] <= FP32_QNAN;
+      else recip[mul_out_tag.head] <= mul_out_product;
     end
   end
 
@@ -159,9 +183,9 @@ module shr_output_recip
       finished <= '0;
       done <= 1'b0;
     end else begin
-      done <= mul_out_valid && mul_newton_tag[2] && finished == heads - 3'd1;
+      done <= mul_out_valid && mul_out_tag.newton && finished == heads - 3'd1;
       if (start) finished <= '0;
-      else if (mul_out_valid && mul_newton_tag[2]) finished <= finished + 1'b1;
+      else if (mul_out_valid && mul_out_tag.newton) finished <= finished + 1'b1;
     end
   end
 
