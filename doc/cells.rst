@@ -36,13 +36,16 @@ four cycles or more closes its loop through one adder.
        differ by one or less, which is exact, so that path counts leading
        zeros and skips the rounder.
    * - ``shr_lane_mul``
-     - 3
+     - 4
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
        rounded once to FP32. A BF16 coefficient given as ``{bf16, 16'h0}``
-       gives an exact product. Stage 1 multiplies and stage 2 rounds and
-       packs. Unlike the other cells, the product then leaves from an output
-       flop, because the multiply array compares lane products before its
-       own register.
+       gives an exact product. Stage 1 multiplies. Stage 2 normalizes,
+       decides the rounding and forms the exponent for both outcomes of the
+       increment, each with its underflow and overflow check. Stage 3
+       increments the fraction and picks the exponent on its carry, so
+       nothing is added after the carry. Unlike the other cells, the product
+       then leaves from an output flop, because the multiply array compares
+       lane products before its own register.
    * - ``shr_fp32_mul``
      - 3
      - FP32 × FP32. Stage 1 reduces the 24 partial products to a sum and a
@@ -55,12 +58,13 @@ four cycles or more closes its loop through one adder.
 
 The adder had two stages at first. Synthesis of the whole design at the slow
 corner showed its alignment and add in one stage missing 2,500 ps by about
-450 ps, so the add now has a stage of its own. A first synthesis of each cell
-alone at the slow ASAP7 corner with a 2,500 ps clock and 400 ps of output
-delay met timing for all three cells, and synthesis estimated about
-1,100 ps to spare for each if built for speed. The output unit, which feeds
-128 adders back into its accumulators, also met 2,500 ps. These runs were made
-by hand, and no make target repeats them yet.
+450 ps, so the add now has a stage of its own. The lane multiplier normalized,
+rounded and packed in one stage until the path report of ``make synth`` showed
+that stage 340 ps short, through the select on the leading product bit, the
+increment and the range checks in a row. The rounding now has a stage of its
+own, which takes the lane multiplier from three cycles to four. The units
+size their delay lines from the latencies in ``shr_fp_pkg``, so only that
+package states them.
 
 Helper functions
 ----------------
@@ -113,6 +117,13 @@ Storage and control cells
        flops. Larger arrays map to one ``fakeram7_128x64`` when they fit in
        128 × 64, else to ``fakeram7_256x256`` macros side by side for up to
        256 words. Any other size stops elaboration with an error
+   * - ``shr_delay_line``
+     - ``STAGES``
+     - Valid bit and a ``WIDTH``-bit record delayed by ``STAGES`` flops, so
+       that a tag travels beside an arithmetic cell. Each data stage loads
+       only when the stage before it holds a valid record. ``busy`` is high
+       while any stage holds one. The multiply array, the output unit's
+       accumulators and its reciprocal take their tag pipelines from it
    * - ``shr_fifo``
      - 1
      - Flop FIFO of ``DEPTH`` ≥ 2 entries with ``count``. ``push_ready`` and

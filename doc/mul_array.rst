@@ -132,15 +132,15 @@ least the result's latency divided by the beats between results, rounded up.
      - Reason
    * - Score
      - 4
-     - One result per 8 beats over a latency of 27 cycles
+     - One result per 8 beats over a latency of 28 cycles
    * - Logit
      - 7
-     - One result per 4 beats over a latency of 25 cycles
+     - One result per 4 beats over a latency of 26 cycles
    * - Product
-     - 4
-     - One result per beat over a latency of 4 cycles
+     - 5
+     - One result per beat over a latency of 5 cycles
 
-The product queue holds 4 × 4,143 bits in flops. Like the accumulators it is
+The product queue holds 5 × 4,143 bits in flops. Like the accumulators it is
 read 4 Kbit wide every cycle, which no one-port macro can do.
 
 A V beat is taken only while ``softmax_mul_prob_valid`` offers a page with the
@@ -180,11 +180,11 @@ at the port reaches the head one cycle later when the buffer is empty.
    * - Result
      - Cycles
    * - PV product of a V beat
-     - 4
+     - 5
    * - Logit, from the token's fourth K beat
-     - 25
+     - 26
    * - Score, from the page's eighth summary beat
-     - 27
+     - 28
    * - End marker, once the pipelines are empty
      - 1
 

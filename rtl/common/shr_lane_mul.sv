@@ -7,7 +7,7 @@ module shr_lane_mul
     input  logic  in_valid,    // operands load only with this
     input  bf16_t in_stream,
     input  fp32_t in_coeff,    // a BF16 coefficient is given as {bf16, 16'h0}
-    output logic  out_valid,   // three cycles after in_valid
+    output logic  out_valid,   // four cycles after in_valid
     output fp32_t out_product
 );
 
@@ -85,34 +85,36 @@ module shr_lane_mul
     end
   end
 
-  // STAGE 2: NORMALIZE, ROUND AND PACK
+  // STAGE 2: NORMALIZE AND DECIDE THE ROUNDING
+  // The exponent is formed here for both outcomes of the increment, with its range checks,
+  // so that stage 3 selects on the carry and adds nothing after it.
   logic [PRODUCT_W-1:0] normal_s1;
   logic signed [NORM_EXP_W-1:0] normal_exp_s1;
+  logic signed [NORM_EXP_W-1:0] carry_exp_s1;
   logic round_up_s1;
-  logic signed [NORM_EXP_W+FRAC_W-1:0] rounded_s1;
-  logic signed [NORM_EXP_W-1:0] rounded_exp_s1;
-  fp32_t packed_s1;
 
   always_comb begin
     normal_s1 = product_s1[PRODUCT_W-1] ? product_s1 : product_s1 << 1;
     normal_exp_s1 = exp_sum_s1 + $signed({{(NORM_EXP_W - 1) {1'b0}}, product_s1[PRODUCT_W-1]});
+    carry_exp_s1 = normal_exp_s1 + NORM_EXP_W'(1);
     round_up_s1 = normal_s1[STREAM_SIG_W-1] &&
         (normal_s1[STREAM_SIG_W-2:0] != '0 || normal_s1[STREAM_SIG_W]);
-    rounded_s1 = {normal_exp_s1, normal_s1[PRODUCT_W-2-:FRAC_W]} + (NORM_EXP_W + FRAC_W)'(round_up_s1);
-    rounded_exp_s1 = rounded_s1[NORM_EXP_W+FRAC_W-1:FRAC_W];
-    if (nan_s1) packed_s1 = FP32_QNAN;
-    else if (inf_s1) packed_s1 = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-    else if (zero_s1 || rounded_exp_s1 <= 0) packed_s1 = {sign_s1, 31'd0};
-    else if (rounded_exp_s1 >= $signed({2'b00, EXP_MAX}))
-      packed_s1 = {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-    else packed_s1 = {sign_s1, rounded_s1[EXP_W+FRAC_W-1:0]};
   end
 
-  // OUTPUT FLOPS
-  // The product leaves from a flop, because the multiply array compares lane products before
-  // its own register and the rounder and that compare do not fit in one cycle.
-  logic  valid_s2;
-  fp32_t product_s2;
+  // STAGE 2 FLOPS
+  logic valid_s2;
+  logic [FRAC_W-1:0] frac_s2;
+  logic round_up_s2;
+  logic [EXP_W-1:0] exp_s2;
+  logic exp_low_s2;
+  logic exp_high_s2;
+  logic [EXP_W-1:0] carry_exp_s2;
+  logic carry_exp_low_s2;
+  logic carry_exp_high_s2;
+  logic sign_s2;
+  logic zero_s2;
+  logic inf_s2;
+  logic nan_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s2 <= 1'b0;
@@ -120,10 +122,63 @@ module shr_lane_mul
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s1) product_s2 <= packed_s1;
+    if (valid_s1) begin
+      frac_s2 <= normal_s1[PRODUCT_W-2-:FRAC_W];
+      round_up_s2 <= round_up_s1;
+      exp_s2 <= normal_exp_s1[EXP_W-1:0];
+      exp_low_s2 <= (normal_exp_s1 <= 0);
+      exp_high_s2 <= (normal_exp_s1 >= $signed({2'b00, EXP_MAX}));
+      carry_exp_s2 <= carry_exp_s1[EXP_W-1:0];
+      carry_exp_low_s2 <= (carry_exp_s1 <= 0);
+      carry_exp_high_s2 <= (carry_exp_s1 >= $signed({2'b00, EXP_MAX}));
+      sign_s2 <= sign_s1;
+      zero_s2 <= zero_s1;
+      inf_s2 <= inf_s1;
+      nan_s2 <= nan_s1;
+    end
   end
 
-  assign out_valid   = valid_s2;
-  assign out_product = product_s2;
+  // STAGE 3: ROUND AND PACK
+  logic [FRAC_W:0] rounded_s2;  // with the carry out
+  logic exp_low_final_s2;
+  logic exp_high_final_s2;
+  logic [EXP_W-1:0] exp_final_s2;
+  fp32_t packed_s2;
+
+  always_comb begin
+    rounded_s2 = {1'b0, frac_s2} + (FRAC_W + 1)'(round_up_s2);
+    if (rounded_s2[FRAC_W]) begin
+      exp_final_s2 = carry_exp_s2;
+      exp_low_final_s2 = carry_exp_low_s2;
+      exp_high_final_s2 = carry_exp_high_s2;
+    end else begin
+      exp_final_s2 = exp_s2;
+      exp_low_final_s2 = exp_low_s2;
+      exp_high_final_s2 = exp_high_s2;
+    end
+    if (nan_s2) packed_s2 = FP32_QNAN;
+    else if (inf_s2) packed_s2 = {sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
+    else if (zero_s2 || exp_low_final_s2) packed_s2 = {sign_s2, 31'd0};
+    else if (exp_high_final_s2) packed_s2 = {sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
+    else packed_s2 = {sign_s2, exp_final_s2, rounded_s2[FRAC_W-1:0]};
+  end
+
+  // OUTPUT FLOPS
+  // The product leaves from a flop, because the multiply array compares lane products before
+  // its own register and the rounder and that compare do not fit in one cycle.
+  logic  valid_s3;
+  fp32_t product_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s3 <= 1'b0;
+    else valid_s3 <= valid_s2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) product_s3 <= packed_s2;
+  end
+
+  assign out_valid   = valid_s3;
+  assign out_product = product_s3;
 
 endmodule

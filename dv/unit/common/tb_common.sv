@@ -3,9 +3,9 @@ module tb_common;
   import shr_pkg::*;
   import shr_fp_pkg::*;
 
-  localparam int unsigned ADD_LATENCY = 3;
-  localparam int unsigned LANE_LATENCY = 3;
-  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned ADD_LATENCY = FP32_ADD_LATENCY;
+  localparam int unsigned LANE_LATENCY = LANE_MUL_LATENCY;
+  localparam int unsigned MUL_LATENCY = FP32_MUL_LATENCY;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
   typedef enum int {
