@@ -39,13 +39,15 @@ four cycles or more closes its loop through one adder.
      - 4
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
        rounded once to FP32. A BF16 coefficient given as ``{bf16, 16'h0}``
-       gives an exact product. Stage 1 multiplies. Stage 2 normalizes,
-       decides the rounding and forms the exponent for both outcomes of the
-       increment, each with its underflow and overflow check. Stage 3
-       increments the fraction and picks the exponent on its carry, so
-       nothing is added after the carry. Unlike the other cells, the product
-       then leaves from an output flop, because the multiply array compares
-       lane products before its own register.
+       gives an exact product. Stage 1 multiplies the stream significand by
+       the coefficient significand in two parts, split at bit 16, and forms
+       the exponent for each outcome of the normalize and the rounding carry,
+       each with its underflow and overflow check. Stage 2 adds the parts
+       over the top 16 product bits, normalizes and decides the rounding.
+       Stage 3 increments the fraction and picks the exponent on its carry,
+       so nothing is added after the carry. Unlike the other cells, the
+       product then leaves from an output flop, because the multiply array
+       compares lane products before its own register.
    * - ``shr_fp32_mul``
      - 3
      - FP32 × FP32. Stage 1 reduces the 24 partial products to a sum and a
@@ -62,7 +64,10 @@ corner showed its alignment and add in one stage missing 2,500 ps by about
 rounded and packed in one stage until the path report of ``make synth`` showed
 that stage 340 ps short, through the select on the leading product bit, the
 increment and the range checks in a row. The rounding now has a stage of its
-own, which takes the lane multiplier from three cycles to four. The units
+own, which takes the lane multiplier from three cycles to four. The 8 × 24
+product with its carry chain then missed the cycle by about 300 ps in the path
+report of ``make synth-unit-mul_array``, so the multiply is split into two
+parts that stage 2 adds. The units
 size their delay lines from the latencies in ``shr_fp_pkg``, so only that
 package states them.
 
