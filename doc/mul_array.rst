@@ -83,11 +83,14 @@ cut short by an error beat leaves only stale hold registers, which the next
 even-indexed partial overwrites.
 
 The level-c sums are held in a register for one cycle, because the adders
-give them unregistered. The score is then the maximum of the head bounds in
-two levels of ``fp32_max``.
-A head at or above H takes head 0's bound instead, which leaves the maximum
-over heads 0 to H − 1 unchanged because the maximum is associative,
-commutative and idempotent.
+give them unregistered. The score is then the maximum of the head bounds by
+the rules of ``fp32_max``, NaN if any bound is NaN. All pairs of bounds are
+compared at once and the bound that no other exceeds is selected, because two
+levels of ``fp32_max`` in a row did not fit in the cycle. The score is
+registered once more before it enters its queue. Head 0 always takes
+part and heads at or above H do not. That gives the same result as the two
+levels with head 0's bound in place of each head at or above H, because the
+maximum is associative, commutative and idempotent.
 
 Sideband
 --------
@@ -132,7 +135,7 @@ least the result's latency divided by the beats between results, rounded up.
      - Reason
    * - Score
      - 4
-     - One result per 8 beats over a latency of 28 cycles
+     - One result per 8 beats over a latency of 29 cycles
    * - Logit
      - 7
      - One result per 4 beats over a latency of 26 cycles
@@ -184,7 +187,7 @@ at the port reaches the head one cycle later when the buffer is empty.
    * - Logit, from the token's fourth K beat
      - 26
    * - Score, from the page's eighth summary beat
-     - 28
+     - 29
    * - End marker, once the pipelines are empty
      - 1
 

@@ -457,30 +457,54 @@ module shr_mul_array
     end
   end
 
+  logic score_item_valid_q;
+
   assign pipes_busy = lane_busy || summary_busy || key_busy || tree_busy || reduce_busy ||
-      (|bound_valid_q) || score_valid_q;
+      (|bound_valid_q) || score_valid_q || score_item_valid_q;
 
   // SCORE
-  // Heads past H repeat head 0, which leaves the maximum over heads 0 to H-1 unchanged.
-  fp32_t [HEADS-1:0] head_bound;
+  // The maximum over heads compares every pair of bounds at once and then selects, and the
+  // result is registered before the queue, because two maximum stages in a row, or one with
+  // the queue's input select, did not fit in the cycle. Head 0 always takes part, and
+  // heads past H do not, which gives the same maximum as repeating head 0 for them.
+  fp32_t [HEADS-1:0] bound_flush;
+  logic [HEADS-1:0][31:0] bound_key;
+  logic [HEADS-1:0] bound_in;
+  logic [HEADS-1:0] bound_wins;
+  logic bound_nan;
+  fp32_t best_bound;
   score_t score_item;
   score_t end_score;
 
-  for (genvar head = 0; head < HEADS; head++) begin : g_head_bound
-    assign head_bound[head] = score_head_valid_q[head] ? score_sum_q[head] : score_sum_q[0];
+  always_comb begin
+    for (int head = 0; head < HEADS; head++) begin
+      bound_flush[head] = shr_fp_pkg::fp32_flush(score_sum_q[head]);
+      bound_key[head] = shr_fp_pkg::fp32_order_key(bound_flush[head]);
+      bound_in[head] = head == 0 || score_head_valid_q[head];
+    end
+
+    bound_nan = 1'b0;
+    for (int head = 0; head < HEADS; head++) begin
+      bound_wins[head] = bound_in[head];
+      if (bound_in[head] && shr_fp_pkg::fp32_is_nan(bound_flush[head])) bound_nan = 1'b1;
+      for (int other = 0; other < HEADS; other++) begin
+        if (other != head && bound_in[other] && bound_key[head] < bound_key[other]) begin
+          bound_wins[head] = 1'b0;
+        end
+      end
+    end
+
+    best_bound = bound_flush[0];
+    for (int head = HEADS - 1; head >= 0; head--) begin
+      if (bound_wins[head]) best_bound = bound_flush[head];
+    end
   end
 
   always_comb begin
     score_item = '0;
     score_item.job = score_job_q;
     score_item.page = score_page_q;
-    score_item.score = shr_fp_pkg::fp32_max(
-      shr_fp_pkg::fp32_max(
-        head_bound[0], head_bound[1]
-      ),
-      shr_fp_pkg::fp32_max(
-        head_bound[2], head_bound[3])
-    );
+    score_item.score = bound_nan ? FP32_QNAN : best_bound;
     score_item.last = score_last_q;
 
     end_score = '0;
@@ -489,14 +513,25 @@ module shr_mul_array
     end_score.status = beat_s0.status;
   end
 
+  score_t score_item_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) score_item_valid_q <= 1'b0;
+    else score_item_valid_q <= score_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (score_valid_q) score_item_q <= score_item;
+  end
+
   shr_mul_queue #(
       .WIDTH($bits(score_t)),
       .DEPTH(SCORE_DEPTH)
   ) u_score_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(score_valid_q || end_issue_s0),
-      .push_data (end_issue_s0 ? end_score : score_item),
+      .push_valid(score_item_valid_q || end_issue_s0),
+      .push_data (end_issue_s0 ? end_score : score_item_q),
       .out_valid (mul_topk_score_valid),
       .out_ready (topk_mul_score_ready),
       .out_data  (mul_topk_score)

@@ -14,7 +14,7 @@ package shr_mul_pkg;
   // results and rounded up, so a queue never stalls a stream that the consumer keeps up with.
   localparam int unsigned PRODUCT_LATENCY = LANE_STAGES + 1;
   localparam int unsigned LOGIT_LATENCY = LANE_STAGES + ADD_STAGES * (TREE_LEVELS + 2) + 1;
-  localparam int unsigned SCORE_LATENCY = LANE_STAGES + ADD_STAGES * (TREE_LEVELS + 2) + 3;
+  localparam int unsigned SCORE_LATENCY = LANE_STAGES + ADD_STAGES * (TREE_LEVELS + 2) + 4;
   localparam int unsigned PRODUCT_DEPTH = PRODUCT_LATENCY;  // one V beat a result
   localparam int unsigned LOGIT_DEPTH = (LOGIT_LATENCY + 3) / 4;  // four K beats a token
   localparam int unsigned SCORE_DEPTH = (SCORE_LATENCY + 7) / 8;  // eight summary beats a page
