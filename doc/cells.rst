@@ -27,14 +27,18 @@ four cycles or more closes its loop through one adder.
      - Latency
      - Function
    * - ``shr_fp32_add``
-     - 3
+     - 3, or 4 with ``ROUND_STAGE``
      - FP32 sum. Stage 1 aligns the smaller operand on the exponent
        difference. Stage 2 adds; a negative difference of equal exponents
        takes the reverse subtraction so no negate is needed. Stage 3 has two
        paths. A sum that needs a shift of two places or less is rounded. A
        longer shift only follows a subtraction of operands whose exponents
        differ by one or less, which is exact, so that path counts leading
-       zeros and skips the rounder.
+       zeros and skips the rounder. The chosen fraction, the rounding
+       decision and both exponents that the increment can give, with their
+       range checks, then go to the increment and pack. With ``ROUND_STAGE``
+       set they pass a flop first, for users that have no loop through the
+       adder
    * - ``shr_lane_mul``
      - 4
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
@@ -67,9 +71,11 @@ increment and the range checks in a row. The rounding now has a stage of its
 own, which takes the lane multiplier from three cycles to four. The 8 × 24
 product with its carry chain then missed the cycle by about 300 ps in the path
 report of ``make synth-unit-mul_array``, so the multiply is split into two
-parts that stage 2 adds. The units
-size their delay lines from the latencies in ``shr_fp_pkg``, so only that
-package states them.
+parts that stage 2 adds. The adder's last stage,
+feeding the next adder of the multiply array's trees, then missed the cycle by
+about 190 ps in the same report, so the tree adders take the round stage. The
+units size their delay lines from the latencies in ``shr_fp_pkg``, so only
+that package states them.
 
 Helper functions
 ----------------

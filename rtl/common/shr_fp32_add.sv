@@ -2,13 +2,15 @@
 module shr_fp32_add
   import shr_pkg::*;
   import shr_fp_pkg::*;
-(
+#(
+    parameter bit ROUND_STAGE = 1'b0  // increment and pack in a fourth stage
+) (
     input  logic  clk,
     input  logic  rst_n,
     input  logic  in_valid,   // operands load only with this
     input  fp32_t in_a,
     input  fp32_t in_b,
-    output logic  out_valid,  // three cycles after in_valid
+    output logic  out_valid,  // three cycles after in_valid, four with ROUND_STAGE
     output fp32_t out_sum
 );
 
@@ -182,7 +184,6 @@ module shr_fp32_add
   logic [SUM_W-2:0] short_s2;  // below the leading one
   logic signed [NORM_EXP_W-1:0] short_exp_s2;
   logic signed [NORM_EXP_W-1:0] short_exp_up_s2;
-  logic [FRAC_W:0] frac_up_s2;
   logic round_up_s2;
 
   always_comb begin
@@ -200,7 +201,6 @@ module shr_fp32_add
       short_exp_up_s2 = $signed({2'b00, exp_s2});
     end
     round_up_s2 = short_s2[3] && (short_s2[2:0] != '0 || short_s2[4]);
-    frac_up_s2  = {1'b0, short_s2[SUM_W-2-:FRAC_W]} + 1'b1;
   end
 
   // STAGE 3: LONG SHIFT
@@ -218,32 +218,98 @@ module shr_fp32_add
         $signed({{(NORM_EXP_W - LZ_W) {1'b0}}, leading_zeros_s2});
   end
 
-  // STAGE 3: PACK
+  // STAGE 3: SELECT
+  // The short or the long result is chosen before the increment, with the range checks of
+  // both exponents that the increment can give.
+  typedef struct packed {
+    logic [FRAC_W-1:0] frac;
+    logic round_up;
+    logic [EXP_W-1:0] exp;
+    logic exp_low;
+    logic exp_high;
+    logic [EXP_W-1:0] exp_up;
+    logic exp_up_low;
+    logic exp_up_high;
+    logic empty;  // the sum is exactly zero
+    logic sign;
+    logic zero_sign;
+    logic not_a_number;
+    logic infinite;
+    logic infinite_sign;
+  } select_t;
+
   logic long_shift_s2;
-  logic [FRAC_W-1:0] frac_s2;
-  logic signed [NORM_EXP_W-1:0] final_exp_s2;
+  logic signed [NORM_EXP_W-1:0] select_exp_s2;
+  select_t select_s2;
 
   always_comb begin
     long_shift_s2 = magnitude_s2[SUM_W-1-:3] == '0;
-    if (long_shift_s2) begin
-      frac_s2 = long_s2[SUM_W-2-:FRAC_W];
-      final_exp_s2 = long_exp_s2;
-    end else if (round_up_s2) begin
-      frac_s2 = frac_up_s2[FRAC_W-1:0];
-      final_exp_s2 = frac_up_s2[FRAC_W] ? short_exp_up_s2 : short_exp_s2;
-    end else begin
-      frac_s2 = short_s2[SUM_W-2-:FRAC_W];
-      final_exp_s2 = short_exp_s2;
-    end
-    if (nan_s2) out_sum = FP32_QNAN;
-    else if (inf_s2) out_sum = {inf_sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
-    else if (!long_s2[SUM_W-1]) out_sum = {zero_sign_s2, 31'd0};
-    else if (final_exp_s2 <= 0) out_sum = {sign_s2, 31'd0};
-    else if (final_exp_s2 >= $signed({2'b00, EXP_MAX}))
-      out_sum = {sign_s2, EXP_MAX, {FRAC_W{1'b0}}};
-    else out_sum = {sign_s2, final_exp_s2[EXP_W-1:0], frac_s2};
+    select_exp_s2 = long_shift_s2 ? long_exp_s2 : short_exp_s2;
+    select_s2.frac = long_shift_s2 ? long_s2[SUM_W-2-:FRAC_W] : short_s2[SUM_W-2-:FRAC_W];
+    select_s2.round_up = !long_shift_s2 && round_up_s2;
+    select_s2.exp = select_exp_s2[EXP_W-1:0];
+    select_s2.exp_low = select_exp_s2 <= 0;
+    select_s2.exp_high = select_exp_s2 >= $signed({2'b00, EXP_MAX});
+    select_s2.exp_up = short_exp_up_s2[EXP_W-1:0];
+    select_s2.exp_up_low = short_exp_up_s2 <= 0;
+    select_s2.exp_up_high = short_exp_up_s2 >= $signed({2'b00, EXP_MAX});
+    select_s2.empty = !long_s2[SUM_W-1];
+    select_s2.sign = sign_s2;
+    select_s2.zero_sign = zero_sign_s2;
+    select_s2.not_a_number = nan_s2;
+    select_s2.infinite = inf_s2;
+    select_s2.infinite_sign = inf_sign_s2;
   end
 
-  assign out_valid = valid_s2;
+  // OPTIONAL ROUND STAGE FLOPS
+  logic    round_valid;
+  select_t round_in;
+
+  if (ROUND_STAGE) begin : g_round_stage
+    logic    valid_s3;
+    select_t select_s3;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) valid_s3 <= 1'b0;
+      else valid_s3 <= valid_s2;
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_s2) select_s3 <= select_s2;
+    end
+
+    assign round_valid = valid_s3;
+    assign round_in = select_s3;
+  end else begin : g_no_round_stage
+    assign round_valid = valid_s2;
+    assign round_in = select_s2;
+  end
+
+  // ROUND AND PACK
+  logic [FRAC_W:0] rounded;  // with the carry out
+  logic exp_low;
+  logic exp_high;
+  logic [EXP_W-1:0] exp_final;
+
+  always_comb begin
+    rounded = {1'b0, round_in.frac} + (FRAC_W + 1)'(round_in.round_up);
+    if (rounded[FRAC_W]) begin
+      exp_final = round_in.exp_up;
+      exp_low   = round_in.exp_up_low;
+      exp_high  = round_in.exp_up_high;
+    end else begin
+      exp_final = round_in.exp;
+      exp_low   = round_in.exp_low;
+      exp_high  = round_in.exp_high;
+    end
+    if (round_in.not_a_number) out_sum = FP32_QNAN;
+    else if (round_in.infinite) out_sum = {round_in.infinite_sign, EXP_MAX, {FRAC_W{1'b0}}};
+    else if (round_in.empty) out_sum = {round_in.zero_sign, 31'd0};
+    else if (exp_low) out_sum = {round_in.sign, 31'd0};
+    else if (exp_high) out_sum = {round_in.sign, EXP_MAX, {FRAC_W{1'b0}}};
+    else out_sum = {round_in.sign, exp_final, rounded[FRAC_W-1:0]};
+  end
+
+  assign out_valid = round_valid;
 
 endmodule

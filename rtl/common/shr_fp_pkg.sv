@@ -5,6 +5,7 @@ package shr_fp_pkg;
   // CELL LATENCIES
   // Cycles from in_valid to out_valid; the units size their delay lines from these.
   localparam int unsigned FP32_ADD_LATENCY = 3;  // shr_fp32_add
+  localparam int unsigned FP32_ADD_ROUND_LATENCY = 4;  // shr_fp32_add with ROUND_STAGE set
   localparam int unsigned FP32_MUL_LATENCY = 3;  // shr_fp32_mul
   localparam int unsigned LANE_MUL_LATENCY = 4;  // shr_lane_mul
 

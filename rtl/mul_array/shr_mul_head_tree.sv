@@ -20,7 +20,9 @@ module shr_mul_head_tree
   fp32_t [LEVEL1_ADDS-1:0] level1_sum;
 
   for (genvar add = 0; add < LEVEL1_ADDS; add++) begin : g_level1
-    shr_fp32_add u_add (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (key_valid[add]),
@@ -67,7 +69,9 @@ module shr_mul_head_tree
         assign node_in_b[BASE+add] = node_sum[BELOW+2*add+1];
       end
 
-      shr_fp32_add u_add (
+      shr_fp32_add #(
+          .ROUND_STAGE(1'b1)
+      ) u_add (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (node_in_valid[BASE+add]),

@@ -50,7 +50,9 @@ module shr_mul_reduce
 
     assign add_a_in_valid[head] = in_valid && in_meta.index[0] && in_head_valid[head];
 
-    shr_fp32_add u_add_a (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add_a (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (add_a_in_valid[head]),
@@ -90,7 +92,9 @@ module shr_mul_reduce
 
     assign add_b_in_valid[head] = meta_a_valid && meta_a.pair[0] && add_a_valid[head];
 
-    shr_fp32_add u_add_b (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add_b (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (add_b_in_valid[head]),
@@ -136,7 +140,9 @@ module shr_mul_reduce
 
     assign add_c_in_valid[head] = level_c_pass && meta_b.half && add_b_valid[head];
 
-    shr_fp32_add u_add_c (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add_c (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (add_c_in_valid[head]),

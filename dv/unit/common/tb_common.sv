@@ -4,6 +4,8 @@ module tb_common;
   import shr_fp_pkg::*;
 
   localparam int unsigned ADD_LATENCY = FP32_ADD_LATENCY;
+  localparam int unsigned ADD_ROUND_LATENCY = FP32_ADD_ROUND_LATENCY;
+  localparam int unsigned DRAIN_CYCLES = 8;  // past the longest latency above
   localparam int unsigned LANE_LATENCY = LANE_MUL_LATENCY;
   localparam int unsigned MUL_LATENCY = FP32_MUL_LATENCY;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
@@ -46,6 +48,8 @@ module tb_common;
   fp32_t add_in_b;
   logic  add_out_valid;
   fp32_t add_out_sum;
+  logic  add_round_out_valid;
+  fp32_t add_round_out_sum;
   logic  lane_in_valid = 1'b0;
   bf16_t lane_in_stream;
   fp32_t lane_in_coeff;
@@ -66,6 +70,19 @@ module tb_common;
       .in_b     (add_in_b),
       .out_valid(add_out_valid),
       .out_sum  (add_out_sum)
+  );
+
+  // The adder with its round stage takes the same operands.
+  shr_fp32_add #(
+      .ROUND_STAGE(1'b1)
+  ) u_add_round (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (add_in_valid),
+      .in_a     (add_in_a),
+      .in_b     (add_in_b),
+      .out_valid(add_round_out_valid),
+      .out_sum  (add_round_out_sum)
   );
 
   shr_lane_mul u_lane_mul (
@@ -89,9 +106,10 @@ module tb_common;
       .out_product_bf16(mul_out_product_bf16)
   );
 
-  pending_t add_queue [$];
+  pending_t add_queue[$];
+  pending_t add_round_queue[$];
   pending_t lane_queue[$];
-  pending_t mul_queue [$];
+  pending_t mul_queue[$];
 
   function automatic void check(input string what, input logic [31:0] a, input logic [31:0] b,
                                 input logic [31:0] got, input logic [31:0] expected);
@@ -126,6 +144,8 @@ module tb_common;
   always @(negedge clk) begin
     if (rst_n) begin
       check_output("add", add_out_valid, add_queue, add_out_sum, '0, ADD_LATENCY, 1'b0);
+      check_output("add_round", add_round_out_valid, add_round_queue, add_round_out_sum, '0,
+                   ADD_ROUND_LATENCY, 1'b0);
       check_output("lane_mul", lane_out_valid, lane_queue, lane_out_product, '0, LANE_LATENCY,
                    1'b0);
       check_output("mul", mul_out_valid, mul_queue, mul_out_product, {16'h0, mul_out_product_bf16},
@@ -187,6 +207,7 @@ module tb_common;
           add_in_a = a;
           add_in_b = b;
           add_queue.push_back('{a, b, expected, expected2, cycle});
+          add_round_queue.push_back('{a, b, expected, expected2, cycle});
         end
         OP_LANE_MUL: begin
           lane_in_valid  = 1'b1;
@@ -209,11 +230,11 @@ module tb_common;
     add_in_valid  = 1'b0;
     lane_in_valid = 1'b0;
     mul_in_valid  = 1'b0;
-    repeat (MUL_LATENCY + 2) @(negedge clk);
-    if (add_queue.size() + lane_queue.size() + mul_queue.size() != 0) begin
+    repeat (DRAIN_CYCLES) @(negedge clk);
+    if (add_queue.size() + add_round_queue.size() + lane_queue.size() + mul_queue.size() != 0) begin
       failed++;
-      $error("results missing: %0d add, %0d lane, %0d mul", add_queue.size(), lane_queue.size(),
-             mul_queue.size());
+      $error("results missing: %0d add, %0d add_round, %0d lane, %0d mul", add_queue.size(),
+             add_round_queue.size(), lane_queue.size(), mul_queue.size());
     end
   endtask
 
