@@ -51,9 +51,17 @@ Each head has a tree of 31 ``shr_fp32_add`` cells in five levels, pairs
 (0, 1), (2, 3) and so on at every level. A K beat enters at level 1 with its
 32 products and leaves as the beat partial P(g) of the head.
 
+The tree and reduction adders are built with ``ROUND_STAGE`` set, so each
+takes four cycles. Their sums feed the next adder's operand flops directly,
+and the adder's last stage with that wire did not fit in the cycle. The output
+unit keeps the three-cycle adder because its accumulator loop needs it.
+
 In pass 1 each head first forms ``v[i] = fp32_max(p[i], p[i + 16])``, the
 larger of the min and max products of channel 16j + i, in a register one
-cycle after the lanes. The 16 values enter the tree at level 2, which gives
+cycle after the lanes. Lane products are never subnormal and their only NaN
+is the canonical one, so this maximum skips the flush of ``fp32_max`` and
+finds a NaN from the exponent and the top fraction bit. The checker asserts
+both properties of every lane product. The 16 values enter the tree at level 2, which gives
 the balanced tree of 16 that the interface specification (Arithmetic, Pass 1)
 defines. A level-2 input takes the level-1 sum when that is valid and the
 bound register otherwise. A summary
@@ -134,11 +142,11 @@ least the result's latency divided by the beats between results, rounded up.
      - Depth
      - Reason
    * - Score
-     - 4
-     - One result per 8 beats over a latency of 29 cycles
+     - 5
+     - One result per 8 beats over a latency of 36 cycles
    * - Logit
-     - 7
-     - One result per 4 beats over a latency of 26 cycles
+     - 9
+     - One result per 4 beats over a latency of 33 cycles
    * - Product
      - 5
      - One result per beat over a latency of 5 cycles
@@ -185,9 +193,9 @@ at the port reaches the head one cycle later when the buffer is empty.
    * - PV product of a V beat
      - 5
    * - Logit, from the token's fourth K beat
-     - 26
+     - 33
    * - Score, from the page's eighth summary beat
-     - 29
+     - 36
    * - End marker, once the pipelines are empty
      - 1
 

@@ -3,33 +3,35 @@ module shr_mul_array_checker
   import shr_pkg::*;
   import shr_mul_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input job_params_t [                     JOBS-1:0] fe_all_job_params,
-    input logic                                        axi_mul_beat_valid,
-    input logic                                        mul_axi_beat_ready,
-    input stream_t                                     axi_mul_beat,
-    input logic                                        mul_topk_score_valid,
-    input logic                                        topk_mul_score_ready,
-    input score_t                                      mul_topk_score,
-    input logic                                        mul_softmax_logit_valid,
-    input logic                                        softmax_mul_logit_ready,
-    input logit_t                                      mul_softmax_logit,
-    input logic                                        softmax_mul_prob_valid,
-    input logic                                        mul_softmax_prob_ready,
-    input prob_page_t                                  softmax_mul_prob,
-    input logic                                        mul_output_product_valid,
-    input logic                                        output_mul_product_ready,
-    input product_t                                    mul_output_product,
-    input logic                                        beat_valid_s0,
-    input logic                                        beat_take_s0,
-    input stream_t                                     beat_s0,
-    input logic        [                    HEADS-1:0] head_load_s0,
-    input logic        [  $clog2(SCORE_DEPTH + 1)-1:0] score_count_q,
-    input logic        [  $clog2(LOGIT_DEPTH + 1)-1:0] logit_count_q,
-    input logic        [$clog2(PRODUCT_DEPTH + 1)-1:0] product_count_q,
-    input logic                                        summary_meta_valid_s3,
-    input logic                                        key_meta_valid_s4
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input job_params_t [                     JOBS-1:0]                     fe_all_job_params,
+    input logic                                                            axi_mul_beat_valid,
+    input logic                                                            mul_axi_beat_ready,
+    input stream_t                                                         axi_mul_beat,
+    input logic                                                            mul_topk_score_valid,
+    input logic                                                            topk_mul_score_ready,
+    input score_t                                                          mul_topk_score,
+    input logic                                                            mul_softmax_logit_valid,
+    input logic                                                            softmax_mul_logit_ready,
+    input logit_t                                                          mul_softmax_logit,
+    input logic                                                            softmax_mul_prob_valid,
+    input logic                                                            mul_softmax_prob_ready,
+    input prob_page_t                                                      softmax_mul_prob,
+    input logic                                                            mul_output_product_valid,
+    input logic                                                            output_mul_product_ready,
+    input product_t                                                        mul_output_product,
+    input logic                                                            beat_valid_s0,
+    input logic                                                            beat_take_s0,
+    input stream_t                                                         beat_s0,
+    input logic        [                    HEADS-1:0]                     head_load_s0,
+    input logic        [  $clog2(SCORE_DEPTH + 1)-1:0]                     score_count_q,
+    input logic        [  $clog2(LOGIT_DEPTH + 1)-1:0]                     logit_count_q,
+    input logic        [$clog2(PRODUCT_DEPTH + 1)-1:0]                     product_count_q,
+    input logic                                                            summary_meta_valid_s3,
+    input logic                                                            key_meta_valid_s4,
+    input logic        [                    HEADS-1:0][GROUP_CHANNELS-1:0] lane_valid,
+    input fp32_t       [                    HEADS-1:0][GROUP_CHANNELS-1:0] lane_product
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -184,6 +186,25 @@ module shr_mul_array_checker
       !(summary_meta_valid_s3 && key_meta_valid_s4))
   else fail("summary and key beats met at the second tree level");
 
+  // LANE PRODUCTS
+  // The pass-1 bound select takes the maximum without a flush, which relies on these.
+  for (genvar head = 0; head < HEADS; head++) begin : g_lane_head
+    for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
+      a_lane_product_flushed :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+          lane_valid[head][lane] |->
+          lane_product[head][lane][30:23] != '0 || lane_product[head][lane][22:0] == '0)
+      else fail("lane product is subnormal");
+
+      a_lane_product_nan :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+          lane_valid[head][lane] && lane_product[head][lane][30:23] == '1 &&
+          lane_product[head][lane][22:0] != '0 |->
+          lane_product[head][lane] == FP32_QNAN)
+      else fail("lane product NaN is not the canonical one");
+    end
+  end
+
 endmodule
 
 bind shr_mul_array shr_mul_array_checker u_shr_mul_array_checker (
@@ -213,5 +234,7 @@ bind shr_mul_array shr_mul_array_checker u_shr_mul_array_checker (
     .logit_count_q           (logit_count_q),
     .product_count_q         (product_count_q),
     .summary_meta_valid_s3   (summary_meta_valid_s3),
-    .key_meta_valid_s4       (key_meta_valid_s4)
+    .key_meta_valid_s4       (key_meta_valid_s4),
+    .lane_valid              (lane_valid_s3),
+    .lane_product            (lane_product_s3)
 );

@@ -295,6 +295,18 @@ module shr_mul_array
   );
 
   // PASS-1 BOUND SELECT
+  // Lane products are never subnormal and their only NaN is the canonical one, so fp32_max
+  // needs no flush here and a NaN shows in the exponent and top fraction bit alone. The
+  // checker asserts both properties of every lane product.
+  function automatic fp32_t lane_max(input fp32_t a, input fp32_t b);
+    logic a_nan;
+    logic b_nan;
+    a_nan = a[30:22] == '1;
+    b_nan = b[30:22] == '1;
+    if (a_nan || b_nan) return FP32_QNAN;
+    return shr_fp_pkg::fp32_order_key(a) >= shr_fp_pkg::fp32_order_key(b) ? a : b;
+  endfunction
+
   logic                          summary_s3;
   logic                          key_s3;
   logic                          value_s3;
@@ -313,8 +325,8 @@ module shr_mul_array
 
       always_ff @(posedge clk) begin
         if (bound_load_s3[head][bound]) begin
-          bound_q[head][bound] <= shr_fp_pkg::fp32_max(lane_product_s3[head][bound],
-                                                       lane_product_s3[head][bound+BOUNDS]);
+          bound_q[head][bound] <=
+              lane_max(lane_product_s3[head][bound], lane_product_s3[head][bound+BOUNDS]);
         end
       end
     end
