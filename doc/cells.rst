@@ -44,10 +44,10 @@ four cycles or more closes its loop through one adder.
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
        rounded once to FP32. A BF16 coefficient given as ``{bf16, 16'h0}``
        gives an exact product. Stage 1 multiplies the stream significand by
-       the coefficient significand in two parts, split at bit 16, and forms
+       the coefficient significand in two parts, split at bit 12, and forms
        the exponent for each outcome of the normalize and the rounding carry,
        each with its underflow and overflow check. Stage 2 adds the parts
-       over the top 16 product bits, normalizes and decides the rounding.
+       over the top 20 product bits, normalizes and decides the rounding.
        Stage 3 increments the fraction and picks the exponent on its carry,
        so nothing is added after the carry. Unlike the other cells, the
        product then leaves from an output flop, because the multiply array

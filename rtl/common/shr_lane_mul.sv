@@ -38,12 +38,12 @@ module shr_lane_mul
   end
 
   // STAGE 1: CLASSIFY AND MULTIPLY IN TWO PARTS
-  // The coefficient significand is split at bit 16 and each part is multiplied alone. A
+  // The coefficient significand is split at bit 12 and each part is multiplied alone. A
   // whole 8 x 24 product and its carry chain did not fit in the cycle. Stage 2 adds the
-  // parts over the top 16 bits, so the low product bits and the rounding decision for
+  // parts over the top 20 bits, so the low product bits and the rounding decision for
   // both alignments come straight from a flop. The exponent for each outcome of the
   // normalize and the rounding carry is formed here with its range checks.
-  localparam int unsigned LOW_W = 16;  // coefficient bits of the low part
+  localparam int unsigned LOW_W = 12;  // coefficient bits of the low part
   localparam int unsigned HIGH_W = COEFF_SIG_W - LOW_W;
   localparam int unsigned PART_LOW_W = STREAM_SIG_W + LOW_W;
   localparam int unsigned PART_HIGH_W = STREAM_SIG_W + HIGH_W;
@@ -115,7 +115,7 @@ module shr_lane_mul
   end
 
   // STAGE 2: ADD THE PARTS, NORMALIZE AND DECIDE THE ROUNDING
-  // The parts overlap in the top 16 product bits only, and their sum cannot carry out
+  // The parts overlap in the top 20 product bits only, and their sum cannot carry out
   // because the whole product fits 32 bits.
   logic [PRODUCT_W-LOW_W-1:0] product_top_s1;
   logic [PRODUCT_W-1:0] product_s1;
