@@ -92,7 +92,9 @@ even-indexed partial overwrites.
 
 The level-c sums are held in a register for one cycle, because the adders
 give them unregistered. The score is then the maximum of the head bounds by
-the rules of ``fp32_max``, NaN if any bound is NaN. All pairs of bounds are
+the rules of ``fp32_max``, NaN if any bound is NaN. Adder sums, like lane
+products, are never subnormal and their only NaN is the canonical one, so the
+score skips the flush too, and the checker asserts it for every valid head. All pairs of bounds are
 compared at once and the bound that no other exceeds is selected, because two
 levels of ``fp32_max`` in a row did not fit in the cycle. The score is
 registered once more before it enters its queue. Head 0 always takes

@@ -31,7 +31,10 @@ module shr_mul_array_checker
     input logic                                                            summary_meta_valid_s3,
     input logic                                                            key_meta_valid_s4,
     input logic        [                    HEADS-1:0][GROUP_CHANNELS-1:0] lane_valid,
-    input fp32_t       [                    HEADS-1:0][GROUP_CHANNELS-1:0] lane_product
+    input fp32_t       [                    HEADS-1:0][GROUP_CHANNELS-1:0] lane_product,
+    input logic                                                            score_valid,
+    input logic        [                    HEADS-1:0]                     score_head_valid,
+    input fp32_t       [                    HEADS-1:0]                     score_sum
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -186,8 +189,23 @@ module shr_mul_array_checker
       !(summary_meta_valid_s3 && key_meta_valid_s4))
   else fail("summary and key beats met at the second tree level");
 
-  // LANE PRODUCTS
-  // The pass-1 bound select takes the maximum without a flush, which relies on these.
+  // LANE PRODUCTS AND SUMMARY SUMS
+  // The pass-1 bound select and the score take their maxima without a flush, which relies
+  // on these.
+  for (genvar head = 0; head < HEADS; head++) begin : g_score_head
+    a_score_sum_flushed :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        score_valid && score_head_valid[head] |->
+        score_sum[head][30:23] != '0 || score_sum[head][22:0] == '0)
+    else fail("summary sum is subnormal");
+
+    a_score_sum_nan :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        score_valid && score_head_valid[head] && score_sum[head][30:23] == '1 &&
+        score_sum[head][22:0] != '0 |-> score_sum[head] == FP32_QNAN)
+    else fail("summary sum NaN is not the canonical one");
+  end
+
   for (genvar head = 0; head < HEADS; head++) begin : g_lane_head
     for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
       a_lane_product_flushed :
@@ -236,5 +254,8 @@ bind shr_mul_array shr_mul_array_checker u_shr_mul_array_checker (
     .summary_meta_valid_s3   (summary_meta_valid_s3),
     .key_meta_valid_s4       (key_meta_valid_s4),
     .lane_valid              (lane_valid_s3),
-    .lane_product            (lane_product_s3)
+    .lane_product            (lane_product_s3),
+    .score_valid             (score_valid_q),
+    .score_head_valid        (score_head_valid_q),
+    .score_sum               (score_sum_q)
 );

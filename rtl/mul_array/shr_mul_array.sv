@@ -478,8 +478,10 @@ module shr_mul_array
   // The maximum over heads compares every pair of bounds at once and then selects, and the
   // result is registered before the queue, because two maximum stages in a row, or one with
   // the queue's input select, did not fit in the cycle. Head 0 always takes part, and
-  // heads past H do not, which gives the same maximum as repeating head 0 for them.
-  fp32_t [HEADS-1:0] bound_flush;
+  // heads past H do not, which gives the same maximum as repeating head 0 for them. Adder
+  // sums, like lane products, are never subnormal and their only NaN is the canonical one,
+  // so no flush is needed.
+  fp32_t [HEADS-1:0] bound_value;
   logic [HEADS-1:0][31:0] bound_key;
   logic [HEADS-1:0] bound_in;
   logic [HEADS-1:0] bound_wins;
@@ -490,15 +492,15 @@ module shr_mul_array
 
   always_comb begin
     for (int head = 0; head < HEADS; head++) begin
-      bound_flush[head] = shr_fp_pkg::fp32_flush(score_sum_q[head]);
-      bound_key[head] = shr_fp_pkg::fp32_order_key(bound_flush[head]);
+      bound_value[head] = score_sum_q[head];
+      bound_key[head] = shr_fp_pkg::fp32_order_key(bound_value[head]);
       bound_in[head] = head == 0 || score_head_valid_q[head];
     end
 
     bound_nan = 1'b0;
     for (int head = 0; head < HEADS; head++) begin
       bound_wins[head] = bound_in[head];
-      if (bound_in[head] && shr_fp_pkg::fp32_is_nan(bound_flush[head])) bound_nan = 1'b1;
+      if (bound_in[head] && bound_value[head][30:22] == '1) bound_nan = 1'b1;
       for (int other = 0; other < HEADS; other++) begin
         if (other != head && bound_in[other] && bound_key[head] < bound_key[other]) begin
           bound_wins[head] = 1'b0;
@@ -506,9 +508,9 @@ module shr_mul_array
       end
     end
 
-    best_bound = bound_flush[0];
+    best_bound = bound_value[0];
     for (int head = HEADS - 1; head >= 0; head--) begin
-      if (bound_wins[head]) best_bound = bound_flush[head];
+      if (bound_wins[head]) best_bound = bound_value[head];
     end
   end
 
