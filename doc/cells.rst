@@ -71,11 +71,43 @@ increment and the range checks in a row. The rounding now has a stage of its
 own, which takes the lane multiplier from three cycles to four. The 8 × 24
 product with its carry chain then missed the cycle by about 300 ps in the path
 report of ``make synth-unit-mul_array``, so the multiply is split into two
-parts that stage 2 adds. The adder's last stage,
-feeding the next adder of the multiply array's trees, then missed the cycle by
-about 190 ps in the same report, so the tree adders take the round stage. The
-units size their delay lines from the latencies in ``shr_fp_pkg``, so only
-that package states them.
+parts that stage 2 adds. The adder's last stage, feeding the next adder of the
+multiply array's trees, then missed the cycle by about 190 ps in the same
+report, so the tree adders take the round stage. The units size their delay
+lines from the latencies in ``shr_fp_pkg``, so only that package states them.
+
+Synthesis builds each sum and product to just meet its own estimate of timing
+after layout, and builds a carry chain as a ripple wherever that estimate
+allows. The path report times the same netlist with high-fanout nets
+unbuffered, so a stage that is full by the estimate shows negative there.
+Only a register between two steps is kept as written. Parallel forms in the
+text, such as increments of both alignments ahead of the select or a prefix
+tree for the carries, were rebuilt into one ripple chain behind the select and
+gained nothing.
+
+``make synth-cells`` synthesizes each cell alone with the port budgets of a
+unit, where an output keeps 1,000 ps for its reader. The adder is built
+without its round stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Cell
+     - Path report slack (ps)
+     - Worst path
+   * - ``shr_fp32_add``
+     - +111.3
+     - last stage to ``out_sum``
+   * - ``shr_fp32_mul``
+     - +148.7
+     - rounding stage to ``out_product``
+   * - ``shr_lane_mul``
+     - +561.9
+     - low part of the multiply
+   * - ``shr_fifo``
+     - +501.1
+     - read pointer to ``pop_data``
 
 Helper functions
 ----------------

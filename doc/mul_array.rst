@@ -201,6 +201,25 @@ at the port reaches the head one cycle later when the buffer is empty.
    * - End marker, once the pipelines are empty
      - 1
 
+Timing
+------
+
+``make synth-unit-mul_array`` synthesizes the unit alone with the port
+budgets of a unit between other units' flops. Its path report's worst slack
+went from −273.6 ps, in a lane multiplier's rounding stage, to +147.3 ps, in
+the pass-1 bound select. These changes each moved the worst path on:
+
+* the lane multiplier's rounding in a stage of its own, and its multiply split
+  in two parts (lane latency four cycles);
+* the tree and reduction adders built with ``ROUND_STAGE`` (four cycles);
+* the score maximum compared in parallel and registered before its queue;
+* the bound and score maxima taken without a flush.
+
+The same report gives 89,931 registers and 65,459 um² against 68,803 and
+55,315 um² before. Most of the growth is the lane multiplier's third stage
+and wider first stage, the product queue's fifth entry and the tree adders'
+round stage.
+
 Verification
 ------------
 

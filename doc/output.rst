@@ -50,6 +50,23 @@ rounds once to BF16 and writes one burst of four 512-bit beats per active
 head. Products of the next job wait in the multiply array until the
 accumulators have been read out.
 
+Timing
+------
+
+``make synth-unit-output`` synthesizes the unit alone with the port budgets of
+a unit between other units' flops. Its path report's worst slack is −144.1 ps,
+from the last stage of an accumulator adder into the accumulator. The
+reciprocal's adder to multiplier operand path was the worst of this unit in
+the whole design's report before the Newton operand was registered. OpenSTA's
+``report_checks`` on the same netlist and constraints now gives the
+multiplier's operand flops at least +1,446 ps. The accumulator path stays negative and is a
+known issue. It moves by more than 100 ps between builds of nearly the same
+text (−103.1 ps before any change of this unit, +4.0 ps with the Newton
+operand registered and the adder's last stage as it was before the round
+stage was added), because synthesis sizes its carry chains for its own
+estimate after layout, which the path report does not share. The adder keeps
+three cycles here, because the accumulator loop allows no more.
+
 Verification
 ------------
 
