@@ -37,8 +37,7 @@ four cycles or more closes its loop through one adder.
        zeros and skips the rounder. The chosen fraction, the rounding
        decision and both exponents that the increment can give, with their
        range checks, then go to the increment and pack. With ``ROUND_STAGE``
-       set they pass a flop first, for users that have no loop through the
-       adder
+       set they pass a flop first
    * - ``shr_lane_mul``
      - 4
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),

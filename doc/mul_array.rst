@@ -54,7 +54,7 @@ Each head has a tree of 31 ``shr_fp32_add`` cells in five levels, pairs
 The tree and reduction adders are built with ``ROUND_STAGE`` set, so each
 takes four cycles. Their sums feed the next adder's operand flops directly,
 and the adder's last stage with that wire did not fit in the cycle. The output
-unit keeps the three-cycle adder because its accumulator loop needs it.
+unit takes the same build.
 
 In pass 1 each head first forms ``v[i] = fp32_max(p[i], p[i + 16])``, the
 larger of the min and max products of channel 16j + i, in a register one

@@ -13,16 +13,18 @@ Accumulators
 A V beat carries one group of 32 channels for all four heads, so the unit has
 128 adders (``shr_fp32_add``), one per head and lane. Each adder reads the
 accumulator of the beat's group, rescaled by the head's shift on the first
-token of a page, and adds the product. A group's accumulators are written back
-when the adder's ``out_valid`` rises, and the group travels beside the adders
-in a ``shr_delay_line`` of ``FP32_ADD_LATENCY`` stages.
+token of a page, and adds the product. The adders are built with
+``ROUND_STAGE``, so they take four cycles, and the group travels beside them
+in a ``shr_delay_line`` of ``FP32_ADD_ROUND_LATENCY`` stages. A sum is written
+to its accumulator on the edge that ends the cycle in which the adder gives
+it.
 
-The next beat of the same group comes four beats later at the earliest, so the
-loop closes through one adder as long as the adder latency is at most three
-cycles. The checker asserts that no beat reads a group that is still in any
-adder stage, including the one whose sum is written at that edge. A group that
-has not been written in the current job reads as +0, so no clear of the array
-is needed between jobs.
+The next beat of the same group comes four beats later at the earliest, which
+is the cycle in which the previous sum of that group leaves its adder. That
+read takes the sum straight from the adder instead of the accumulator. The
+checker asserts that no beat reads a group that is in any earlier adder
+stage. A group that has not been written in the current job reads as +0, so no
+clear of the array is needed between jobs.
 
 Reciprocal
 ----------
@@ -54,18 +56,16 @@ Timing
 ------
 
 ``make synth-unit-output`` synthesizes the unit alone with the port budgets of
-a unit between other units' flops. Its path report's worst slack is −144.1 ps,
-from the last stage of an accumulator adder into the accumulator. The
-reciprocal's adder to multiplier operand path was the worst of this unit in
-the whole design's report before the Newton operand was registered. OpenSTA's
-``report_checks`` on the same netlist and constraints now gives the
-multiplier's operand flops at least +1,446 ps. The accumulator path stays negative and is a
-known issue. It moves by more than 100 ps between builds of nearly the same
-text (−103.1 ps before any change of this unit, +4.0 ps with the Newton
-operand registered and the adder's last stage as it was before the round
-stage was added), because synthesis sizes its carry chains for its own
-estimate after layout, which the path report does not share. The adder keeps
-three cycles here, because the accumulator loop allows no more.
+a unit between other units' flops. Its path report's worst slack is −14.4 ps
+(−85.7 ps in all), from an adder's round stage through the read that takes the
+sum straight from the adder and the rescale into the next add. It was
+−103.1 ps before this work, from the adder's last stage into the accumulator,
+and the reciprocal's adder to multiplier operand path was the worst of this
+unit in the whole design's report. With the Newton operand registered,
+OpenSTA's ``report_checks`` on a netlist of this unit gave the multiplier's
+operand flops at least +1,446 ps. The round stage costs 6,416 registers
+(47,793 against 41,377) and the area grows from 35,087 to 37,881 um². The
+remaining negative path is a known issue.
 
 Verification
 ------------

@@ -3,28 +3,28 @@ module shr_output_checker
   import shr_pkg::*;
   import shr_fp_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input job_params_t [            JOBS-1:0]      fe_all_job_params,
-    input logic                                    mul_output_product_valid,
-    input logic                                    output_mul_product_ready,
-    input product_t                                mul_output_product,
-    input logic                                    softmax_output_sums_valid,
-    input logic                                    output_softmax_sums_ready,
-    input sums_t                                   softmax_output_sums,
-    input logic                                    output_axi_wr_valid,
-    input logic                                    axi_output_wr_ready,
-    input wr_beat_t                                output_axi_wr,
-    input logic                                    axi_output_b_valid,
-    input logic                                    output_fe_done_valid,
-    input logic                                    accumulating,
-    input logic        [           HEADS-1:0]      lane_issue,
-    input logic        [FP32_ADD_LATENCY-1:0]      adds_valid,
-    input logic        [FP32_ADD_LATENCY-1:0][1:0] adds_group,
-    input job_t                                    marker_job,
-    input logic                                    recip_start,
-    input job_t                                    sums_job,
-    input logic                                    writer_busy
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input job_params_t [                  JOBS-1:0]      fe_all_job_params,
+    input logic                                          mul_output_product_valid,
+    input logic                                          output_mul_product_ready,
+    input product_t                                      mul_output_product,
+    input logic                                          softmax_output_sums_valid,
+    input logic                                          output_softmax_sums_ready,
+    input sums_t                                         softmax_output_sums,
+    input logic                                          output_axi_wr_valid,
+    input logic                                          axi_output_wr_ready,
+    input wr_beat_t                                      output_axi_wr,
+    input logic                                          axi_output_b_valid,
+    input logic                                          output_fe_done_valid,
+    input logic                                          accumulating,
+    input logic        [                 HEADS-1:0]      lane_issue,
+    input logic        [FP32_ADD_ROUND_LATENCY-1:0]      adds_valid,
+    input logic        [FP32_ADD_ROUND_LATENCY-1:0][1:0] adds_group,
+    input job_t                                          marker_job,
+    input logic                                          recip_start,
+    input job_t                                          sums_job,
+    input logic                                          writer_busy
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -95,9 +95,9 @@ module shr_output_checker
   assert property (product_take && mul_output_product.end_marker |=> !output_mul_product_ready);
 
   // ACCUMULATORS
-  // An add must not read a group whose previous add is still in the adders, including the
-  // one whose sum is written at this edge.
-  for (genvar stage = 0; stage < FP32_ADD_LATENCY; stage++) begin : g_stage
+  // An add must not read a group whose previous add is still in the adders, but for the one
+  // whose sum is written at this edge, which the read takes straight from the adder.
+  for (genvar stage = 0; stage + 1 < FP32_ADD_ROUND_LATENCY; stage++) begin : g_stage
     group_reuse_distance :
     assert property (lane_issue != '0 |->
                      !(adds_valid[stage] && adds_group[stage] == mul_output_product.group));

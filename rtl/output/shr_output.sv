@@ -57,24 +57,33 @@ module shr_output
   end
 
   // ACCUMULATORS
-  // A group's accumulators are reused every four beats, and the adders, with a latency of at
-  // most three, write them back before the next beat of that group reads them. A group not yet written in this job
-  // reads as +0, so no clear of the whole array is needed between jobs.
+  // A group's accumulators are reused every four beats. The adders round in a fourth stage,
+  // so a sum is written back on the edge that ends the cycle in which the next beat of its
+  // group may already read it, and that read takes the sum straight from the adder. The
+  // last adder stage then drives only a flop and this select, because the adder with the
+  // accumulator's write select behind it did not fit in the cycle. A group not yet written
+  // in this job reads as +0, so no clear of the whole array is needed between jobs.
   fp32_t [HEADS-1:0][GROUPS-1:0][GROUP_CHANNELS-1:0] accumulators;
   logic [HEADS-1:0][GROUPS-1:0] fresh;
   logic release_job;
+  logic bypass;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] add_in_acc;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] beat_products;
   logic [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_valid;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_sum;
+  logic group_valid;
+  logic [GROUP_W-1:0] group_done;
 
   assign beat_products = mul_output_product.products;
+  assign bypass = group_valid && group_done == mul_output_product.group;
 
   always_comb begin
     for (int unsigned head = 0; head < HEADS; head++) begin
       for (int unsigned lane = 0; lane < GROUP_CHANNELS; lane++) begin
-        add_in_acc[head][lane] = fresh[head][mul_output_product.group] ? '0 :
-            accumulators[head][mul_output_product.group][lane];
+        if (fresh[head][mul_output_product.group]) add_in_acc[head][lane] = '0;
+        else if (bypass && add_out_valid[head][lane])
+          add_in_acc[head][lane] = add_out_sum[head][lane];
+        else add_in_acc[head][lane] = accumulators[head][mul_output_product.group][lane];
         if (mul_output_product.rescale) begin
           add_in_acc[head][lane] =
               fp32_rescale(add_in_acc[head][lane], mul_output_product.shift[head]);
@@ -85,7 +94,9 @@ module shr_output
 
   for (genvar head = 0; head < HEADS; head++) begin : g_head
     for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
-      shr_fp32_add u_add (
+      shr_fp32_add #(
+          .ROUND_STAGE(1'b1)
+      ) u_add (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (lane_issue[head]),
@@ -99,14 +110,10 @@ module shr_output
 
   // Group of each beat beside the adders
   logic adds_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic group_valid;  // each lane's own out_valid marks its write
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [GROUP_W-1:0] group_done;
 
   shr_delay_line #(
       .WIDTH (GROUP_W),
-      .STAGES(FP32_ADD_LATENCY)
+      .STAGES(FP32_ADD_ROUND_LATENCY)
   ) u_group_line (
       .clk      (clk),
       .rst_n    (rst_n),
