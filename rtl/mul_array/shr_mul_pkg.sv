@@ -5,7 +5,7 @@ package shr_mul_pkg;
 
   // PIPELINE DEPTHS
   localparam int unsigned LANE_STAGES = LANE_MUL_LATENCY;
-  localparam int unsigned ADD_STAGES = FP32_ADD_ROUND_LATENCY;  // tree adders round in a stage of their own
+  localparam int unsigned ADD_STAGES = FP32_ADD_ROUND_LATENCY;  // adders with the round stage
   localparam int unsigned TREE_LEVELS = 5;  // 32 products to one sum
   localparam int unsigned BOUNDS = 16;  // pass-1 values per head and beat
 
