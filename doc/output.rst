@@ -57,9 +57,9 @@ Timing
 
 ``make synth-unit-output`` synthesizes the unit alone with the port budgets of
 a unit between other units' flops. Its path report's worst slack is −14.4 ps
-(−85.7 ps in all), from an adder's round stage through the read that takes the
+(total negative slack −85.7 ps), from an adder's round stage through the read that takes the
 sum straight from the adder and the rescale into the next add. It was
-−103.1 ps before this work, from the adder's last stage into the accumulator,
+−103.1 ps before these changes, from the adder's last stage into the accumulator,
 and the reciprocal's adder to multiplier operand path was the worst of this
 unit in the whole design's report. With the Newton operand registered,
 OpenSTA's ``report_checks`` on a netlist of this unit gave the multiplier's
