@@ -51,9 +51,17 @@ Each head has a tree of 31 ``shr_fp32_add`` cells in five levels, pairs
 (0, 1), (2, 3) and so on at every level. A K beat enters at level 1 with its
 32 products and leaves as the beat partial P(g) of the head.
 
+The tree and reduction adders are built with ``ROUND_STAGE`` set, so each
+takes four cycles. Their sums feed the next adder's operand flops directly,
+and the adder's last stage with that wire did not fit in the cycle. The output
+unit takes the same build.
+
 In pass 1 each head first forms ``v[i] = fp32_max(p[i], p[i + 16])``, the
 larger of the min and max products of channel 16j + i, in a register one
-cycle after the lanes. The 16 values enter the tree at level 2, which gives
+cycle after the lanes. Lane products are never subnormal and their only NaN
+is the canonical one, so this maximum skips the flush of ``fp32_max`` and
+finds a NaN from the exponent and the top fraction bit. The checker asserts
+both properties of every lane product. The 16 values enter the tree at level 2, which gives
 the balanced tree of 16 that the interface specification (Arithmetic, Pass 1)
 defines. A level-2 input takes the level-1 sum when that is valid and the
 bound register otherwise. A summary
@@ -83,11 +91,16 @@ cut short by an error beat leaves only stale hold registers, which the next
 even-indexed partial overwrites.
 
 The level-c sums are held in a register for one cycle, because the adders
-give them unregistered. The score is then the maximum of the head bounds in
-two levels of ``fp32_max``.
-A head at or above H takes head 0's bound instead, which leaves the maximum
-over heads 0 to H − 1 unchanged because the maximum is associative,
-commutative and idempotent.
+give them unregistered. The score is then the maximum of the head bounds by
+the rules of ``fp32_max``, NaN if any bound is NaN. Adder sums, like lane
+products, are never subnormal and their only NaN is the canonical one, so the
+score skips the flush too, and the checker asserts it for every valid head. All pairs of bounds are
+compared at once and the bound that no other exceeds is selected, because two
+levels of ``fp32_max`` in a row did not fit in the cycle. The score is
+registered once more before it enters its queue. Head 0 always takes
+part and heads at or above H do not. That gives the same result as the two
+levels with head 0's bound in place of each head at or above H, because the
+maximum is associative, commutative and idempotent.
 
 Sideband
 --------
@@ -131,16 +144,16 @@ least the result's latency divided by the beats between results, rounded up.
      - Depth
      - Reason
    * - Score
-     - 4
-     - One result per 8 beats over a latency of 27 cycles
+     - 5
+     - One result per 8 beats over a latency of 36 cycles
    * - Logit
-     - 7
-     - One result per 4 beats over a latency of 25 cycles
+     - 9
+     - One result per 4 beats over a latency of 33 cycles
    * - Product
-     - 4
-     - One result per beat over a latency of 4 cycles
+     - 5
+     - One result per beat over a latency of 5 cycles
 
-The product queue holds 4 × 4,143 bits in flops. Like the accumulators it is
+The product queue holds 5 × 4,143 bits in flops. Like the accumulators it is
 read 4 Kbit wide every cycle, which no one-port macro can do.
 
 A V beat is taken only while ``softmax_mul_prob_valid`` offers a page with the
@@ -180,13 +193,32 @@ at the port reaches the head one cycle later when the buffer is empty.
    * - Result
      - Cycles
    * - PV product of a V beat
-     - 4
+     - 5
    * - Logit, from the token's fourth K beat
-     - 25
+     - 33
    * - Score, from the page's eighth summary beat
-     - 27
+     - 36
    * - End marker, once the pipelines are empty
      - 1
+
+Timing
+------
+
+``make synth-unit-mul_array`` synthesizes the unit alone with the port
+budgets of a unit between other units' flops. Its path report's worst slack
+went from −273.6 ps, in a lane multiplier's rounding stage, to +147.3 ps, in
+the pass-1 bound select. These changes each moved the worst path on:
+
+* the lane multiplier's rounding in a stage of its own, and its multiply split
+  in two parts (lane latency four cycles);
+* the tree and reduction adders built with ``ROUND_STAGE`` (four cycles);
+* the score maximum compared in parallel and registered before its queue;
+* the bound and score maxima taken without a flush.
+
+The same report gives 89,931 registers and 65,459 um² against 68,803 and
+55,315 um² before. Most of the growth is the lane multiplier's third stage
+and wider first stage, the product queue's fifth entry and the tree adders'
+round stage.
 
 Verification
 ------------

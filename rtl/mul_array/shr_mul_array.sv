@@ -281,7 +281,7 @@ module shr_mul_array
     lane_meta_s0.header.shift = token_s0 == '0 ? softmax_mul_prob.shift : '0;
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(lane_meta_t)),
       .STAGES(LANE_STAGES)
   ) u_lane_meta (
@@ -295,6 +295,18 @@ module shr_mul_array
   );
 
   // PASS-1 BOUND SELECT
+  // Lane products are never subnormal and their only NaN is the canonical one, so fp32_max
+  // needs no flush here and a NaN shows in the exponent and top fraction bit alone. The
+  // checker asserts both properties of every lane product.
+  function automatic fp32_t lane_max(input fp32_t a, input fp32_t b);
+    logic a_nan;
+    logic b_nan;
+    a_nan = a[30:22] == '1;
+    b_nan = b[30:22] == '1;
+    if (a_nan || b_nan) return FP32_QNAN;
+    return shr_fp_pkg::fp32_order_key(a) >= shr_fp_pkg::fp32_order_key(b) ? a : b;
+  endfunction
+
   logic                          summary_s3;
   logic                          key_s3;
   logic                          value_s3;
@@ -313,8 +325,8 @@ module shr_mul_array
 
       always_ff @(posedge clk) begin
         if (bound_load_s3[head][bound]) begin
-          bound_q[head][bound] <= shr_fp_pkg::fp32_max(lane_product_s3[head][bound],
-                                                       lane_product_s3[head][bound+BOUNDS]);
+          bound_q[head][bound] <=
+              lane_max(lane_product_s3[head][bound], lane_product_s3[head][bound+BOUNDS]);
         end
       end
     end
@@ -361,7 +373,7 @@ module shr_mul_array
   tree_meta_t tree_meta;
   logic       tree_busy;
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(tree_meta_t)),
       .STAGES(1)
   ) u_summary_meta (
@@ -374,7 +386,7 @@ module shr_mul_array
       .busy     (summary_busy)
   );
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(tree_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_key_meta (
@@ -387,7 +399,7 @@ module shr_mul_array
       .busy     (key_busy)
   );
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(tree_meta_t)),
       .STAGES(ADD_STAGES * (TREE_LEVELS - 1))
   ) u_tree_meta (
@@ -457,30 +469,56 @@ module shr_mul_array
     end
   end
 
+  logic score_item_valid_q;
+
   assign pipes_busy = lane_busy || summary_busy || key_busy || tree_busy || reduce_busy ||
-      (|bound_valid_q) || score_valid_q;
+      (|bound_valid_q) || score_valid_q || score_item_valid_q;
 
   // SCORE
-  // Heads past H repeat head 0, which leaves the maximum over heads 0 to H-1 unchanged.
-  fp32_t [HEADS-1:0] head_bound;
+  // The maximum over heads compares every pair of bounds at once and then selects, and the
+  // result is registered before the queue, because two maximum stages in a row, or one with
+  // the queue's input select, did not fit in the cycle. Head 0 always takes part, and
+  // heads past H do not, which gives the same maximum as repeating head 0 for them. Adder
+  // sums, like lane products, are never subnormal and their only NaN is the canonical one,
+  // so no flush is needed.
+  fp32_t [HEADS-1:0] bound_value;
+  logic [HEADS-1:0][31:0] bound_key;
+  logic [HEADS-1:0] bound_in;
+  logic [HEADS-1:0] bound_wins;
+  logic bound_nan;
+  fp32_t best_bound;
   score_t score_item;
   score_t end_score;
 
-  for (genvar head = 0; head < HEADS; head++) begin : g_head_bound
-    assign head_bound[head] = score_head_valid_q[head] ? score_sum_q[head] : score_sum_q[0];
+  always_comb begin
+    for (int head = 0; head < HEADS; head++) begin
+      bound_value[head] = score_sum_q[head];
+      bound_key[head] = shr_fp_pkg::fp32_order_key(bound_value[head]);
+      bound_in[head] = head == 0 || score_head_valid_q[head];
+    end
+
+    bound_nan = 1'b0;
+    for (int head = 0; head < HEADS; head++) begin
+      bound_wins[head] = bound_in[head];
+      if (bound_in[head] && bound_value[head][30:22] == '1) bound_nan = 1'b1;
+      for (int other = 0; other < HEADS; other++) begin
+        if (other != head && bound_in[other] && bound_key[head] < bound_key[other]) begin
+          bound_wins[head] = 1'b0;
+        end
+      end
+    end
+
+    best_bound = bound_value[0];
+    for (int head = HEADS - 1; head >= 0; head--) begin
+      if (bound_wins[head]) best_bound = bound_value[head];
+    end
   end
 
   always_comb begin
     score_item = '0;
     score_item.job = score_job_q;
     score_item.page = score_page_q;
-    score_item.score = shr_fp_pkg::fp32_max(
-      shr_fp_pkg::fp32_max(
-        head_bound[0], head_bound[1]
-      ),
-      shr_fp_pkg::fp32_max(
-        head_bound[2], head_bound[3])
-    );
+    score_item.score = bound_nan ? FP32_QNAN : best_bound;
     score_item.last = score_last_q;
 
     end_score = '0;
@@ -489,14 +527,25 @@ module shr_mul_array
     end_score.status = beat_s0.status;
   end
 
+  score_t score_item_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) score_item_valid_q <= 1'b0;
+    else score_item_valid_q <= score_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (score_valid_q) score_item_q <= score_item;
+  end
+
   shr_mul_queue #(
       .WIDTH($bits(score_t)),
       .DEPTH(SCORE_DEPTH)
   ) u_score_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(score_valid_q || end_issue_s0),
-      .push_data (end_issue_s0 ? end_score : score_item),
+      .push_valid(score_item_valid_q || end_issue_s0),
+      .push_data (end_issue_s0 ? end_score : score_item_q),
       .out_valid (mul_topk_score_valid),
       .out_ready (topk_mul_score_ready),
       .out_data  (mul_topk_score)

@@ -57,24 +57,33 @@ module shr_output
   end
 
   // ACCUMULATORS
-  // A group's accumulators are reused every four beats, and the three-cycle adders write them
-  // back before the next beat of that group reads them. A group not yet written in this job
-  // reads as +0, so no clear of the whole array is needed between jobs.
+  // A group's accumulators are reused every four beats. The adders round in a fourth stage,
+  // so a sum is written back on the edge that ends the cycle in which the next beat of its
+  // group may already read it, and that read takes the sum straight from the adder. The
+  // last adder stage then drives only a flop and this select, because the adder with the
+  // accumulator's write select behind it did not fit in the cycle. A group not yet written
+  // in this job reads as +0, so no clear of the whole array is needed between jobs.
   fp32_t [HEADS-1:0][GROUPS-1:0][GROUP_CHANNELS-1:0] accumulators;
   logic [HEADS-1:0][GROUPS-1:0] fresh;
   logic release_job;
+  logic bypass;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] add_in_acc;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] beat_products;
   logic [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_valid;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] add_out_sum;
+  logic group_valid;
+  logic [GROUP_W-1:0] group_done;
 
   assign beat_products = mul_output_product.products;
+  assign bypass = group_valid && group_done == mul_output_product.group;
 
   always_comb begin
     for (int unsigned head = 0; head < HEADS; head++) begin
       for (int unsigned lane = 0; lane < GROUP_CHANNELS; lane++) begin
-        add_in_acc[head][lane] = fresh[head][mul_output_product.group] ? '0 :
-            accumulators[head][mul_output_product.group][lane];
+        if (fresh[head][mul_output_product.group]) add_in_acc[head][lane] = '0;
+        else if (bypass && add_out_valid[head][lane])
+          add_in_acc[head][lane] = add_out_sum[head][lane];
+        else add_in_acc[head][lane] = accumulators[head][mul_output_product.group][lane];
         if (mul_output_product.rescale) begin
           add_in_acc[head][lane] =
               fp32_rescale(add_in_acc[head][lane], mul_output_product.shift[head]);
@@ -85,7 +94,9 @@ module shr_output
 
   for (genvar head = 0; head < HEADS; head++) begin : g_head
     for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
-      shr_fp32_add u_add (
+      shr_fp32_add #(
+          .ROUND_STAGE(1'b1)
+      ) u_add (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (lane_issue[head]),
@@ -98,36 +109,26 @@ module shr_output
   end
 
   // Group of each beat beside the adders
-  logic issue_s0;
-  logic issue_s1;
-  logic issue_s2;
-  logic [GROUP_W-1:0] group_s0;
-  logic [GROUP_W-1:0] group_s1;
-  logic [GROUP_W-1:0] group_s2;
+  logic adds_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_s0 <= 1'b0;
-      issue_s1 <= 1'b0;
-      issue_s2 <= 1'b0;
-    end else begin
-      issue_s0 <= lane_issue != '0;
-      issue_s1 <= issue_s0;
-      issue_s2 <= issue_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lane_issue != '0) group_s0 <= mul_output_product.group;
-    if (issue_s0) group_s1 <= group_s0;
-    if (issue_s1) group_s2 <= group_s1;
-  end
+  shr_delay_line #(
+      .WIDTH (GROUP_W),
+      .STAGES(FP32_ADD_ROUND_LATENCY)
+  ) u_group_line (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lane_issue != '0),
+      .in_data  (mul_output_product.group),
+      .out_valid(group_valid),
+      .out_data (group_done),
+      .busy     (adds_busy)
+  );
 
   always_ff @(posedge clk) begin
     for (int unsigned head = 0; head < HEADS; head++) begin
       for (int unsigned group = 0; group < GROUPS; group++) begin
         for (int unsigned lane = 0; lane < GROUP_CHANNELS; lane++) begin
-          if (add_out_valid[head][lane] && group_s2 == GROUP_W'(group)) begin
+          if (add_out_valid[head][lane] && group_done == GROUP_W'(group)) begin
             accumulators[head][group][lane] <= add_out_sum[head][lane];
           end
         end
@@ -199,7 +200,7 @@ module shr_output
   done_t writer_report;
 
   assign sums_match = sums_held && sums_job == marker_job;
-  assign drained = state == STATE_DRAIN && !issue_s0 && !issue_s1 && !issue_s2 && !writer_busy;
+  assign drained = state == STATE_DRAIN && !adds_busy && !writer_busy;
   assign error_done = drained && marker_status != STATUS_OK;
   assign recip_start = drained && marker_status == STATUS_OK && sums_match;
   assign writer_start = state == STATE_RECIP && recip_done;
