@@ -41,6 +41,7 @@ class shr_env;
     scoreboard = new(test_name);
     axi_memory = new(axi, memory, rng);
     monitor = new(axi, apb, scoreboard);
+    scoreboard.coverage.memory = axi_memory;
     registers = new(apb, scoreboard);
     model = new(memory);
     monitor.trace = $test$plusargs("TRACE");

@@ -114,6 +114,7 @@ class shr_scoreboard;
 
   // Forgets every job, as a reset abandons them.
   function void abandon();
+    coverage.close_appends();
     records.delete();
     read_job = 0;
     completed_jobs = 0;
@@ -139,6 +140,7 @@ class shr_scoreboard;
       if (!in_ring(addr + 64 * beats - 1, desc_base, desc_bytes)) begin
         error($sformatf("descriptor read at %h runs past the ring", addr));
       end
+      coverage.sample_read(null, cls);
       return -1;
     end
     for (int index = read_job; index < records.size(); index++) begin
@@ -158,6 +160,7 @@ class shr_scoreboard;
         if (index > completed_jobs) coverage.hit("jobs_overlapping");
         take_read(record, match, cycle);
         cls = record.job.reads[match].cls;
+        coverage.sample_read(record.job, cls);
         return index;
       end
 
@@ -246,6 +249,7 @@ class shr_scoreboard;
     total_beats++;
     if (index < 0 || index >= records.size()) return;
     record = records[index];
+    coverage.observe_beat(record.job, cls, cycle);
     if (cls == SHR_CLASS_SUMMARY) begin
       if (record.pass1_first == 0) begin
         record.pass1_first = cycle;
@@ -295,6 +299,7 @@ class shr_scoreboard;
     shr_write_t write;
     write = record.job.writes[slot];
     record.write_seen[slot] = 1;
+    coverage.sample_write(write.point);
     if (write.first_line >= 0) begin
       for (int beat = 0; beat < write.beats; beat++) begin
         shr_line_t expected;
@@ -370,6 +375,7 @@ class shr_scoreboard;
     if (index < 0) return;
     record = records[index];
     record.write_done_cycle[slot] = cycle;
+    coverage.observe_write_done(record.job, record.job.writes[slot].point, cycle);
     if (record.job.writes[slot].point != SHR_WRITE_COMPLETION) return;
     if (resp != 2'b00) fatal_pending = 1;
     complete(index, cycle, resp == 2'b00);
