@@ -2,6 +2,7 @@
 
 `include "shr_tests_errors.svh"
 `include "shr_tests_power.svh"
+`include "shr_tests_coverage.svh"
 
 class shr_tests;
 
@@ -49,6 +50,7 @@ class shr_tests;
       "validation", "read-errors", "write-errors", "fatal-halt", "address-fault", "table-end",
       "desc-ring", "comp-ring", "in-flight", "limits", "lengths", "long-context":
       shr_error_tests::run_test(env, name);
+      "cover-shapes", "cover-wide": shr_coverage_tests::run_test(env, name);
       default: env.scoreboard.error($sformatf("no test named %s", name));
     endcase
     env.check_interrupts();
