@@ -44,6 +44,8 @@ TOP_TEST_SEEDS := \
   lengths:51 \
   long-context:52 \
   power:33 \
+  cover-shapes:71 \
+  cover-wide:72 \
   random-start:23
 
 top_test_name = $(word 1,$(subst :, ,$(1)))
@@ -106,11 +108,11 @@ check-model:
 # %Error line is added to the failure count.
 TB_VERILATOR_DIR := $(TB_BUILD)/verilator
 TB_COVERAGE_DIR := $(TB_BUILD)/coverage
-VERILATOR_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 \
-  -Wno-fatal -Wno-lint -Wno-style --top-module tb_shr_attn -o tb_shr_attn
+VERILATOR_JOBS := 4
+VERILATOR_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(VERILATOR_JOBS) \
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --top-module tb_shr_attn -o tb_shr_attn
 VERILATOR_TESTS := smoke errors append-hazard
-VERILATOR_TEST_SEEDS = $(filter $(addsuffix :%,$(VERILATOR_TESTS)),$(TOP_TEST_SEEDS))
-COVERAGE_UNITS := frontend walker axi mul_array topk softmax output common
+VERILATOR_RANDOM_START = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # $(1) build folder, $(2) extra Verilator options
 define verilator_build
@@ -119,58 +121,106 @@ define verilator_build
 	  || { grep -e "%Error" $(1)/build.log | head -20; exit 1; }
 endef
 
-# $(1) build folder, $(2) extra run arguments, with $$name standing for the test
+# $(1) build folder, $(2) test, $(3) seed, $(4) extra run arguments. A test of
+# the known-issue list prints its result and does not fail the run.
 define verilator_run
-	@status=0; \
-	for test in $(VERILATOR_TEST_SEEDS); do \
-	  name=$${test%%:*}; seed=$${test##*:}; log=$(1)/$$name.log; \
-	  $(1)/tb_shr_attn +TEST=$$name +SEED=$$seed +verilator+error+limit+1000 $(2) > $$log 2>&1; \
-	  code=$$?; \
-	  grep -e "%Error" -e "ERROR" -e "target" -e "ulp" $$log | head -40; \
-	  result=$$(grep "^$$name: [0-9]* passed, [0-9]* failed$$" $$log); \
-	  errors=$$(grep -c "%Error" $$log); \
-	  if [ -z "$$result" ]; then \
-	    echo "$$name: 0 passed, 1 failed (no result line in $$log)"; status=1; continue; \
-	  fi; \
+	@log=$(1)/$(2).log; \
+	$(1)/tb_shr_attn +TEST=$(2) +SEED=$(3) +verilator+error+limit+1000 \
+	  $(if $(filter random-start,$(2)),$(call VERILATOR_RANDOM_START,$(3))) $(4) > $$log 2>&1; \
+	code=$$?; \
+	grep -e "%Error" -e "ERROR" -e "target" -e "ulp" $$log | head -40; \
+	result=$$(grep "^$(2): [0-9]* passed, [0-9]* failed$$" $$log); \
+	errors=$$(grep -c "%Error" $$log); \
+	if [ -z "$$result" ]; then \
+	  echo "$(2): 0 passed, 1 failed (no result line in $$log)"; failed=1; \
+	else \
 	  set -- $$result; passed=$$2; failed=$$(( $$4 + errors )); \
 	  if [ $$code -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
-	  echo "$$name: $$passed passed, $$failed failed"; \
-	  [ $$failed -eq 0 ] || status=1; \
-	done; \
-	exit $$status
+	  echo "$(2): $$passed passed, $$failed failed"; \
+	fi; \
+	if [ $$failed -ne 0 ] && [ -n "$(filter $(2),$(TOP_KNOWN_ISSUES))" ]; then \
+	  echo "known issue: $(2) still fails"; failed=0; \
+	fi; \
+	[ $$failed -eq 0 ]
 endef
 
-.PHONY: tb-verilator test-verilator coverage
+define verilator_test_rule
+.PHONY: verilator-$(call top_test_name,$(1)) coverage-$(call top_test_name,$(1))
+verilator-$(call top_test_name,$(1)): tb-verilator
+	$$(call verilator_run,$(TB_VERILATOR_DIR),$(call top_test_name,$(1)),$(call top_test_seed,$(1)))
+
+coverage-$(call top_test_name,$(1)):
+	$$(call verilator_run,$(TB_COVERAGE_DIR),$(call top_test_name,$(1)),$(call top_test_seed,$(1)),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$(call top_test_name,$(1)).dat)
+endef
+
+$(foreach test,$(TOP_TEST_SEEDS),$(eval $(call verilator_test_rule,$(test))))
+
+.PHONY: tb-verilator test-verilator coverage-build coverage coverage-report cover-points
 tb-verilator:
 	$(call verilator_build,$(TB_VERILATOR_DIR))
 
-test-verilator: tb-verilator
-	$(call verilator_run,$(TB_VERILATOR_DIR))
+test-verilator: $(addprefix verilator-,$(VERILATOR_TESTS))
 
-# Line and branch coverage of the RTL over the same tests, merged and read
-# per unit from the lcov summary. The top level is wiring only and has no
-# coverage points. The SRAM macro models stand in for the PDK's macros and are
-# left out of every row, the all-units row included.
-coverage:
-	@rm -f $(TB_COVERAGE_DIR)/*.dat
-	$(call verilator_build,$(TB_COVERAGE_DIR),--coverage-line --coverage-user)
-	$(call verilator_run,$(TB_COVERAGE_DIR),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$$name.dat)
+# LINE, BRANCH AND COVER-POINT COVERAGE
+# Every top-level test runs on a build with line and branch coverage, four at
+# a time. Their data is merged, the exclusions are dropped, and lcov's summary
+# of each unit must reach the goal for lines and for branches. The top level is
+# wiring only and has no coverage points. The SRAM macro models stand in for
+# the PDK's macros and are left out of every row, the all-units row included.
+COVERAGE_GOAL := 90
+COVERAGE_UNITS := frontend walker axi mul_array topk softmax output common
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TESTS = $(foreach test,$(TOP_TEST_SEEDS),$(call top_test_name,$(test)))
+LCOV_FLAGS := --rc branch_coverage=1 --ignore-errors inconsistent,unused
+
+coverage-build:
+	$(call verilator_build,$(TB_COVERAGE_DIR),--coverage-line --coverage-user dv/coverage/coverage.vlt)
+
+coverage: coverage-build
+	@rm -f $(TB_COVERAGE_DIR)/*.dat $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS)))
+	@$(MAKE) --no-print-directory -k -j $(VERILATOR_JOBS) $(addprefix coverage-,$(COVERAGE_TESTS)); \
+	  echo $$? > $(TB_COVERAGE_DIR)/runs.status
+	@$(MAKE) --no-print-directory coverage-report; report=$$?; \
+	runs=$$(cat $(TB_COVERAGE_DIR)/runs.status); \
+	[ $$runs -eq 0 ] || echo "coverage: a test failed on the coverage build"; \
+	[ $$report -eq 0 ] && [ $$runs -eq 0 ]
+
+# Merges the runs' data and checks it against the goals.
+coverage-report:
+	@for test in $(COVERAGE_TESTS); do \
+	  [ -s $(TB_COVERAGE_DIR)/$$test.dat ] || { echo "$$test: no coverage data"; exit 1; }; \
+	done
 	verilator_coverage -write $(TB_COVERAGE_DIR)/merged.dat \
-	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(VERILATOR_TESTS)))
+	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
 	verilator_coverage -write-info $(TB_COVERAGE_DIR)/merged.info $(TB_COVERAGE_DIR)/merged.dat
-	@printf "%-10s %-34s %s\n" unit lines branches
-	@set -f; for unit in $(COVERAGE_UNITS) all; do \
+	python3 dv/coverage/exclude.py --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --out $(TB_COVERAGE_DIR)/kept.info $(TB_COVERAGE_DIR)/merged.info
+	@status=0; \
+	printf "%-10s %-34s %s\n" unit lines branches; \
+	set -f; for unit in $(COVERAGE_UNITS) all; do \
 	  patterns="rtl/$$unit/*"; \
 	  [ $$unit = all ] && patterns="$(foreach unit,$(COVERAGE_UNITS),rtl/$(unit)/*)"; \
-	  lcov --quiet --rc branch_coverage=1 --extract $(TB_COVERAGE_DIR)/merged.info $$patterns \
+	  lcov --quiet $(LCOV_FLAGS) --extract $(TB_COVERAGE_DIR)/kept.info $$patterns \
 	    -o $(TB_COVERAGE_DIR)/$$unit.info > $(TB_COVERAGE_DIR)/$$unit.lcov.log 2>&1 \
 	    || { echo "$$unit: no coverage data"; cat $(TB_COVERAGE_DIR)/$$unit.lcov.log; exit 1; }; \
-	  lcov --rc branch_coverage=1 --summary $(TB_COVERAGE_DIR)/$$unit.info \
-	    > $(TB_COVERAGE_DIR)/$$unit.summary 2>&1; \
+	  lcov $(LCOV_FLAGS) --summary $(TB_COVERAGE_DIR)/$$unit.info \
+	    --fail-under-lines $(COVERAGE_GOAL) --fail-under-branches $(COVERAGE_GOAL) \
+	    > $(TB_COVERAGE_DIR)/$$unit.summary 2>&1 || status=1; \
 	  lines=$$(sed -n "s/^ *lines\.*: //p" $(TB_COVERAGE_DIR)/$$unit.summary); \
 	  branches=$$(sed -n "s/^ *branches\.*: //p" $(TB_COVERAGE_DIR)/$$unit.summary); \
 	  if [ -z "$$lines" ] || [ -z "$$branches" ]; then \
 	    echo "$$unit: no line or branch summary"; cat $(TB_COVERAGE_DIR)/$$unit.summary; exit 1; \
 	  fi; \
 	  printf "%-10s %-34s %s\n" $$unit "$$lines" "$$branches"; \
-	done
+	done; \
+	[ $$status -eq 0 ] || echo "coverage: a row is below $(COVERAGE_GOAL)% of its lines or branches"; \
+	python3 dv/coverage/cover_points.py --table $(TB_COVERAGE_DIR)/cover_points.txt \
+	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS))) || status=1; \
+	[ $$status -eq 0 ]
+
+# The cover points of the simulator's run of the same tests, summed the same
+# way, as the last step of the top-level tests.
+TOP_TESTS += cover-points
+cover-points: $(filter-out $(addprefix top-,$(TOP_KNOWN_ISSUES)),$(TOP_ALL)) known-issues
+	python3 dv/coverage/cover_points.py --table $(TB_BUILD)/cover_points.txt \
+	  $(addprefix $(TB_BUILD)/,$(addsuffix .log,$(COVERAGE_TESTS)))
