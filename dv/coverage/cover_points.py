@@ -12,12 +12,15 @@ def read_log(path):
     bins = {}
     with open(path, encoding="utf-8", errors="replace") as handle:
         for line in handle:
-            match = COVER_LINE.match(line.strip())
-            if match:
-                name, hits, goal = match.group(1), int(match.group(2)), int(match.group(3))
-                if name in bins:
-                    raise ValueError(f"{path}: bin {name} printed twice")
-                bins[name] = (hits, goal)
+            if not line.startswith("cover "):
+                continue
+            match = COVER_LINE.match(line.rstrip("\n"))
+            if not match:
+                raise ValueError(f"{path}: cannot read {line.strip()!r}")
+            name, hits, goal = match.group(1), int(match.group(2)), int(match.group(3))
+            if name in bins:
+                raise ValueError(f"{path}: bin {name} printed twice")
+            bins[name] = (hits, goal)
     return bins
 
 

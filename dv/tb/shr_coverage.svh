@@ -265,8 +265,16 @@ class shr_coverage;
     return $sformatf("%s.%s", kind.name(), phase.name());
   endfunction
 
+  // Verilator pads a choice between string literals to the longer one, so
+  // each name is set in a string first.
   static function string append_name(bit slot_zero, bit held);
-    return $sformatf("%s.%s", slot_zero ? "SLOT_ZERO" : "SLOT_NONZERO", held ? "HELD" : "NOT_HELD");
+    string slot;
+    string hold;
+    slot = "SLOT_NONZERO";
+    hold = "NOT_HELD";
+    if (slot_zero) slot = "SLOT_ZERO";
+    if (held) hold = "HELD";
+    return {slot, ".", hold};
   endfunction
 
   static function string traffic_name(profile_e profile, stream_e stream);
