@@ -163,14 +163,16 @@ test-verilator: $(addprefix verilator-,$(VERILATOR_TESTS))
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
 # Every top-level test runs on a build with line and branch coverage, four at
-# a time. Their data is merged, the exclusions are dropped, and lcov's summary
+# a time, the longest first. Their data is merged, the exclusions are dropped, and lcov's summary
 # of each unit must reach the goal for lines and for branches. The top level is
 # wiring only and has no coverage points. The SRAM macro models stand in for
 # the PDK's macros and are left out of every row, the all-units row included.
 COVERAGE_GOAL := 90
 COVERAGE_UNITS := frontend walker axi mul_array topk softmax output common
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COVERAGE_TESTS = $(foreach test,$(TOP_TEST_SEEDS),$(call top_test_name,$(test)))
+COVERAGE_FIRST := cover-wide cover-shapes standard random append-random limits
+COVERAGE_TESTS = $(COVERAGE_FIRST) \
+  $(filter-out $(COVERAGE_FIRST),$(foreach test,$(TOP_TEST_SEEDS),$(call top_test_name,$(test))))
 LCOV_FLAGS := --rc branch_coverage=1 --ignore-errors inconsistent,unused
 
 coverage-build:
