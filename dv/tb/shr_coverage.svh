@@ -265,8 +265,8 @@ class shr_coverage;
     return $sformatf("%s.%s", kind.name(), phase.name());
   endfunction
 
-  // Verilator pads a choice between string literals to the longer one, so
-  // each name is set in a string first.
+  // The other simulator pads a choice between two string literals to the
+  // longer one, so each name is set in a string first.
   static function string append_name(bit slot_zero, bit held);
     string slot;
     string hold;
