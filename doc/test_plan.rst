@@ -222,15 +222,67 @@ so the monitor applies these rules:
 Cover points
 ------------
 
-The scoreboard and monitors count these in every top-level test and print
-them on the line before the result. Points drawn from the model's view of a
-job are counted when the job is rung.
+The cover points are covergroups of the testbench, sampled by the scoreboard,
+the AXI monitor and the environment in every top-level test. Beside each
+covergroup the testbench keeps its own hit count per bin, because Verilator
+returns 0 from ``get_coverage()`` and ignores ``binsof``. Every test prints
+each bin's hits and goal after its accuracy line. A goal holds over the whole
+suite, not per test. ``make cover-points`` (the last step of ``make test``)
+sums the counts of the simulator's logs and ``make coverage`` those of the
+Verilator runs. Either fails when a bin is below its goal, when a log holds
+no counts, or when two logs disagree on the bins or goals.
+
+Points drawn from the model's view of a job are sampled when the job is rung.
+An attend is sampled only when it passes validation, and ``n`` is its page
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 30 12
+
+   * - Cover point
+     - Sampled
+     - Bins
+     - Goal per bin
+   * - ``attend``: heads × k × length
+     - Each attend
+     - H = 1 to 4; k = 1, 2 to 255, 256; length n ≤ k + 5 (full
+       selection), k + 5 < n < 1,024, n ≥ 1,024 pages (36 bins)
+     - 1
+   * - ``last_page``
+     - Each attend
+     - Valid tokens on the last page, 1 to 16
+     - 1
+   * - ``error``: response × phase
+     - Each job that ends with a read or write error
+     - SLVERR, DECERR × pass 1 (read classes 1, 4, 5), pass 2 (2, 6, 7),
+       append (3, 8, 9), write (points 1 to 3)
+     - 1
+   * - ``append``: slot × held
+     - Each append that succeeds, at the end of the test or at a reset
+     - Slot 0 or a later slot × held or not. An append holds a read back
+       when a later append to the same frame took its block-table beat before
+       this append's summary write was answered, so its summary read waited
+       for that response
+     - 2
+   * - ``traffic``: profile × stream
+     - Each read burst at its AR and each write burst once its data is
+       complete, when the scoreboard places it
+     - The memory's profile (none, random stalls, stalls with interleaved R
+       beats, ``awready`` held for runs of cycles) × descriptor reads,
+       pass-1 reads (block table, query, summaries), pass-2 reads (block
+       table, K, V), append reads, data writes, completion writes
+     - 8
+   * - ``event``
+     - Each event of the table below
+     - One bin per event
+     - 1
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
-   * - Point
+   * - Event
      - Counted when
    * - ``attend_pass1``, ``attend_full_select``
      - An attend runs pass 1, or selects every page because n ≤ k + 5
@@ -256,7 +308,8 @@ job are counted when the job is rung.
    * - ``validation_error``, ``address_fault``
      - A job ends with a validation status or ``ADDRESS_FAULT``
    * - ``read_error_pass1``, ``read_error_pass2``, ``read_error_append``
-     - A job ends with a read error of that phase
+     - A job ends with a read error of that phase, by read class as in the
+       ``error`` point
    * - ``read_slverr``, ``read_decerr``
      - A job ends with a read error of that response
    * - ``write_error_output``, ``write_error_page_list``
@@ -274,6 +327,62 @@ job are counted when the job is rung.
      - A doorbell is written while a completion write awaits its B
    * - ``reset_mid_traffic``
      - Reset is asserted with reads outstanding
+
+``top-cover-shapes`` fills the ``attend`` cross for k = 1, k = 9 and the
+full selection of k = 256, every ``last_page`` bin and every ``traffic``
+profile, with three appends to one page and an attend in each batch.
+``top-cover-wide`` runs k = 256 over 263 to 265 and 1,025 to 1,027 pages for
+one to three heads. For four heads the standard job and ``top-limits`` fill
+those bins.
+
+The table below gives the bins that met their goal over the whole suite, and
+the fewest hits of any bin of the point in the simulator's run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Cover point
+     - Bins
+     - Met, ``make cover-points``
+     - Met, ``make coverage``
+     - Fewest hits
+   * - ``attend``
+     - 36
+     - 36
+     - 36
+     - 1
+   * - ``last_page``
+     - 16
+     - 16
+     - 16
+     - 5
+   * - ``error``
+     - 8
+     - 8
+     - 8
+     - 3
+   * - ``append``
+     - 4
+     - 4
+     - 4
+     - 17
+   * - ``traffic``
+     - 24
+     - 24
+     - 24
+     - 8
+   * - ``event``
+     - 38
+     - 38
+     - 38
+     - 2
+
+In the ``make coverage`` run the ``append`` bin names came out padded with
+spaces, so the check read one of the four bins. The other three were counted
+from that run's logs instead (32, 11 and 21 hits, each above its goal). The
+names are now set through strings and the check fails on a line it cannot
+read.
 
 Appends and review cases
 ------------------------
