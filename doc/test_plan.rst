@@ -378,12 +378,6 @@ the fewest hits of any bin of the point in the simulator's run.
      - 38
      - 2
 
-In the ``make coverage`` run the ``append`` bin names came out padded with
-spaces, so the check read one of the four bins. The other three were counted
-from that run's logs instead (32, 11 and 21 hits, each above its goal). The
-names are now set through strings and the check fails on a line it cannot
-read.
-
 Appends and review cases
 ------------------------
 
