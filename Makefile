@@ -23,9 +23,14 @@ all: lint test elab
 
 test: $(UNIT_TESTS) $(TOP_TESTS) check-model
 
+SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
 lint:
 	verilator --lint-only -Wall -f $(RTL_F) -f $(MACROS_F) --top-module shr_attn lint/verilator.vlt
 	slang -f $(RTL_F) -f $(MACROS_F) --top shr_attn
+	@status=0; for file in $(SV_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -48,12 +48,12 @@ endfunction
 // BF16 to real by the format's definition, with subnormals as zero.
 function real bf16_value(logic [15:0] value);
   real magnitude;
-  int exponent;
+  int  exponent;
   if (value[14:7] == 8'd0) return 0.0;
 
   // A cast inside the exponent of ** stops Verilator with an internal error,
   // so the unbiased exponent goes through a variable.
-  exponent = int'(value[14:7]) - 127;
+  exponent  = int'(value[14:7]) - 127;
   magnitude = (1.0 + real'(value[6:0]) / 128.0) * 2.0 ** exponent;
   return value[15] ? -magnitude : magnitude;
 endfunction

@@ -204,10 +204,10 @@ package shr_pkg;
   // SCAN OUTPUT
   // none flags the closing item of an aborted selection.
   typedef struct packed {
-    job_t job;
+    job_t  job;
     page_t page;
-    logic last;
-    logic none;
+    logic  last;
+    logic  none;
   } scan_t;
 
   // LOGITS OF ONE TOKEN

@@ -386,7 +386,7 @@ module tb_output;
     item.end_marker = 1'b1;
     drive_one(item);
     softmax_output_sums_valid = 1'b1;
-    softmax_output_sums.job   = '0;
+    softmax_output_sums.job = '0;
     softmax_output_sums.totals = {HEADS{32'h4080_0000}};
     @(posedge clk);
     while (!output_softmax_sums_ready) @(posedge clk);
