@@ -10,7 +10,11 @@ SYNTH_LIBS := \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
   $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_THREADS ?= 8
+SYNTH_THREADS ?= 4
+# Figures of the layout estimate. Paths between registers are built for 85% of
+# the period and the buffer trees of wide register nets stay in the netlist, so
+# that the path report of the netlist can be the gate.
+SYNTH_FIGURES ?= derate 0.15 pin_trees 4 hand_over 0
 SYNTH_SDC := syn/shr_attn.sdc
 SYNTH_INPUTS := $(RTL_F) $(wildcard rtl/*/*.f rtl/*/*.sv) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
 
@@ -24,28 +28,30 @@ define synth_run
 	@rm -f $(3)/run.json $(3)/summary.txt
 	$(SYNTH) --run-record $(3)/run.json tools/synth.tcl top=$(1) files="$(2)" \
 	  sdc=$(SYNTH_SDC) out=$(3) libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
-	  threads=$(SYNTH_THREADS) unit_ports=$(4) groups="$(addprefix u_,$(5))" \
+	  threads=$(SYNTH_THREADS) figures="$(SYNTH_FIGURES)" unit_ports=$(4) groups="$(addprefix u_,$(5))" \
 	  keep="$(addprefix shr_,$(5))" > $(3)/synth.log 2>&1 \
 	  || { tail -30 $(3)/synth.log; exit 1; }
 endef
 
 # synth_gate: result folder, groups that must have a line
-# The gate is the estimated slack after layout, which counts wires, the clock
-# tree and the buffers that repair adds. The slack of the path reports is
-# printed beside it but not gated, because it times high-fanout nets before any
-# buffering and is negative on every build that meets the estimate narrowly.
+# The gate is the worst slack of the path report, timed on the netlist as
+# written, with the buffer trees that synthesis built into it. The estimate
+# after layout is printed but not gated.
 define synth_gate
 	@awk -v groups="$(2)" ' \
+	  function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?$$/ } \
 	  BEGIN { split(groups, wanted, " "); bad = 0 } \
 	  { value[$$1] = $$2 } \
-	  $$1 == "unit" { unit[$$2] = 1; if ($$10 !~ /^-?[0-9.]+$$/) { print "no timed path ends in " $$2; bad = 1 } } \
+	  $$1 == "unit" { unit[$$2] = 1; if (!number($$10)) { print "no timed path ends in " $$2; bad = 1 } } \
 	  END { \
-	    n = split("design cells registers area worst_slack estimate_slack worst_start worst_end internal_slack", keys, " "); \
+	    n = split("design cells registers area worst_slack path_slack estimate_slack worst_start worst_end internal_slack", keys, " "); \
 	    for (i = 1; i <= n; i++) if (!(keys[i] in value)) { print "missing line: " keys[i]; bad = 1 } \
 	    for (g in wanted) if (!(wanted[g] in unit)) { print "missing unit: " wanted[g]; bad = 1 } \
-	    if (value["worst_slack"] !~ /^-?[0-9.]+$$/ || value["worst_slack"] + 0 >= 1e29) { print "design not timed"; bad = 1 } \
-	    if (value["estimate_slack"] !~ /^-?[0-9.]+$$/) { print "no layout estimate"; bad = 1 } \
-	    else if (value["estimate_slack"] + 0 < 0) { print "estimated setup slack after layout " value["estimate_slack"] " ps"; bad = 1 } \
+	    if (!number(value["worst_slack"]) || value["worst_slack"] + 0 >= 1e29) { print "design not timed"; bad = 1 } \
+	    else if (value["worst_slack"] + 0 < 0) { print "worst setup slack " value["worst_slack"] " ps"; bad = 1 } \
+	    if (!number(value["path_slack"])) { print "no slack in the path report"; bad = 1 } \
+	    else if (value["path_slack"] + 0 < 0) { print "worst slack of the path report " value["path_slack"] " ps"; bad = 1 } \
+	    if (!number(value["estimate_slack"])) { print "no layout estimate"; bad = 1 } \
 	    exit bad }' $(1)/summary.txt || { echo "synthesis gate failed: $(1)/summary.txt"; exit 1; }
 	@cat $(1)/summary.txt
 endef

@@ -1,7 +1,7 @@
 # ARGUMENTS
 # Words of the form key=value. top, files, sdc, out and libs are needed, and
 # libs lists the macros' libraries last because the first sets the units.
-array set option {dont_use {} groups {} keep {} threads 1 unit_ports 0}
+array set option {dont_use {} figures {} groups {} keep {} threads 1 unit_ports 0}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "argument not of the form key=value: $word"
@@ -64,6 +64,9 @@ set_thread_count $option(threads)
 set unit_ports $option(unit_ports)
 read_sdc $option(sdc)
 
+if {[llength $option(figures)] > 0} {
+  set_layout_estimate -figures $option(figures)
+}
 synthesize
 
 # TOOL REPORTS
@@ -135,13 +138,21 @@ foreach cell $all_cells {
 set worst [worst_path $out/paths.rpt]
 set internal [worst_path $out/internal.rpt]
 
-# The estimate adds the clock tree and port buffers that report_checks leaves out.
+# The estimate adds the clock tree and port buffers that report_checks leaves
+# out. Its slacks count against the aimed share of the period, so the unused
+# rest of each module's period is added back to give the slack at the clock.
 set estimate_slack none
+set aim_unused none
 set channel [open $out/estimate.rpt r]
 foreach line [split [read $channel] "\n"] {
+  regexp {^Module .*, of which the aim leaves (\S+) unused} $line -> aim_unused
   if {[regexp {^Path from .*, slack (\S+)$} $line -> slack]} {
+    if {![string is double -strict $aim_unused]} {
+      error "no aim before the paths of estimate.rpt"
+    }
+    set slack [expr {$slack + $aim_unused}]
     if {$estimate_slack eq "none" || $slack < $estimate_slack} {
-      set estimate_slack $slack
+      set estimate_slack [format %.1f $slack]
     }
   }
 }
@@ -156,6 +167,7 @@ foreach cell_name [lsort [array names macro_count]] {
 }
 puts $summary "worst_slack [format %.1f [worst_slack]]"
 puts $summary "total_negative_slack [format %.1f [total_negative_slack]]"
+puts $summary "path_slack [lindex $worst 0]"
 puts $summary "estimate_slack $estimate_slack"
 puts $summary "worst_start [lindex $worst 1]"
 puts $summary "worst_end [lindex $worst 2]"
