@@ -89,7 +89,8 @@ module tb_shr_attn;
   // WAVEFORM DUMP
   // +VCD=file dumps the design's ports and top-level nets for the whole run.
   // +VCD_DEPTH=n takes n levels of the hierarchy (0 for all), and
-  // +VCD_START=c with +VCD_CYCLES=n dumps only that window of cycles.
+  // +VCD_START=c with +VCD_CYCLES=n dumps only that window of cycles, and
+  // +VCD_AFTER_IRQ counts c from the first rising edge of irq.
   initial begin
     string vcd_file;
     int vcd_depth;
@@ -99,6 +100,10 @@ module tb_shr_attn;
       if (!$value$plusargs("VCD_DEPTH=%d", vcd_depth)) vcd_depth = 1;
       if (!$value$plusargs("VCD_START=%d", vcd_start)) vcd_start = 0;
       $dumpfile(vcd_file);
+      if ($test$plusargs("VCD_AFTER_IRQ")) begin
+        @(posedge apb_if.irq);
+        vcd_start += axi_if.cycle;
+      end
       wait (axi_if.cycle == vcd_start);
       $dumpvars(vcd_depth, dut);
       if ($value$plusargs("VCD_CYCLES=%d", vcd_cycles)) begin
