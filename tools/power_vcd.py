@@ -90,6 +90,7 @@ def main():
     parser.add_argument("--scope", required=True, help="design scope in the VCD, such as tb/dut")
     parser.add_argument("--vcd", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--still", help="design signal that must not change in the window")
     arguments = parser.parse_args()
 
     registers, unit_instance = read_registers(arguments.netlist, arguments.top)
@@ -119,6 +120,9 @@ def main():
                     if match:
                         variable = variables.get((scope, match.group(1)))
                         bit = int(match.group(2))
+                        # An array of one word is dumped without its index.
+                        if variable is None and match.group(1).endswith("[0]"):
+                            variable = variables.get((scope, match.group(1)[:-3]))
                 if variable is None:
                     unmatched += 1
                     continue
@@ -138,6 +142,15 @@ def main():
                 pin_id = new_identifier(len(pins))
                 pins.append((unit, cell, pin, pin_id))
                 bit_map.setdefault(identifier, []).append((position, width, pin_id, pin == "QN"))
+
+        still_id = None
+        if arguments.still:
+            still = variables.get((design_scope, arguments.still))
+            if still is None:
+                print(f"no signal {arguments.still} in the VCD", file=sys.stderr)
+                return 1
+            still_id = still[0]
+        still_values = set()
 
         # Ports of the design keep their own ids.
         port_ids = {}
@@ -190,6 +203,8 @@ def main():
                     value, identifier = first, line[1:].strip()
                 if identifier in port_ids:
                     write(line)
+                if identifier == still_id:
+                    still_values.add(value)
                 targets = bit_map.get(identifier)
                 if not targets:
                     continue
@@ -207,6 +222,10 @@ def main():
 
     total = sum(len(cells) for cells in registers.values())
     print(f"registers {total} mapped {len(pins)} unmatched {unmatched}")
+    if arguments.still:
+        print(f"{arguments.still} takes {len(still_values)} value(s): {' '.join(sorted(still_values))}")
+        if len(still_values) != 1:
+            return 1
     return 0 if pins else 1
 
 
