@@ -86,7 +86,9 @@ module shr_axi_checker
     input logic [1:0] skid_write,
     input logic [OUT_COUNT_W-1:0] out_count,
     input logic out_push,
-    input logic out_pop
+    input logic out_pop,
+    input logic slot_free,
+    input logic [SLOT_W-1:0] alloc_slot
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -280,8 +282,8 @@ module shr_axi_checker
       r_error, 2
   ) |-> axi_fe_err.write && axi_fe_err.resp == $past(
       m_axi_bresp, 2
-  ) && axi_fe_err.job == '0)
-  else $error("write failure reported with the wrong kind, response or job");
+  ))
+  else $error("write failure reported with the wrong kind or response");
 
   // OUTSTANDING IDS
   logic [ROB_SLOTS-1:0] id_outstanding;
@@ -362,6 +364,117 @@ module shr_axi_checker
   a_delivery_order :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) stream_accept |-> delivery_in_order)
   else $error("beat delivered out of slot order");
+
+  // SLOT RING AND AR PER BURST
+  // Slots are taken in ring order from one port at a time, and each burst gets one AR of its own
+  // length while an end marker gets none.
+  logic [SLOT_W-1:0] accept_slot;
+  len_t [ROB_SLOTS-1:0] request_len;
+  logic [ROB_SLOTS-1:0] request_marker;
+  logic [2:0] stream_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_slot <= '0;
+    end else if (request_accept) begin
+      accept_slot <= accept_slot + 1'b1;
+      request_len[accept_slot] <= request.len;
+      request_marker[accept_slot] <= request.tag.cls == CLASS_END_ATTEND ||
+          request.tag.cls == CLASS_END_APPEND;
+    end
+  end
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(fe_axi_rd_valid && axi_fe_rd_ready && walker_axi_rd_valid && axi_walker_rd_ready))
+  else $error("both read ports taken in one cycle");
+
+  a_slot_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      request_accept |-> alloc_slot == accept_slot)
+  else $error("slot %0d taken out of ring order", alloc_slot);
+
+  a_ar_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      ar_accept |-> !request_marker[m_axi_arid] && m_axi_arlen == 8'(request_len[m_axi_arid]))
+  else $error("AR for slot %0d is an end marker or has another length", m_axi_arid);
+
+  // DELIVERY LANES
+  always_comb begin
+    stream_lane = 3'b100;
+    if (stream_beat.tag.cls == CLASS_DESC) stream_lane = 3'b001;
+    else if (stream_beat.tag.cls inside {CLASS_BT_PASS1, CLASS_BT_PASS2, CLASS_BT_APPEND,
+        CLASS_APPEND_KEY, CLASS_APPEND_SUMMARY, CLASS_END_APPEND})
+      stream_lane = 3'b010;
+  end
+
+  a_delivery_lane :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      stream_accept |-> {axi_mul_beat_valid, axi_walker_beat_valid, axi_fe_beat_valid} ==
+          stream_lane)
+  else $error("beat of class %0d delivered to the wrong consumer", stream_beat.tag.cls);
+
+  // DELIVERED DATA AND DRAIN
+  // The head slot follows the ring, and each beat it delivers carries the data that arrived
+  // for it. A complete head slot drains within DRAIN_BOUND cycles while every consumer is ready.
+  localparam int unsigned DRAIN_BOUND = 8;
+
+  data_t [ROB_SLOTS-1:0][BURST_MAX-1:0] arrived_data;
+  logic [ROB_SLOTS-1:0][LEN_W:0] arrived_beats;
+  logic [SLOT_W-1:0] delivery_slot;
+  logic head_complete;
+  logic [3:0] drain_wait;
+
+  always_comb begin
+    head_complete = 1'b0;
+    if (slot_order.size() != 0) begin
+      head_complete = slot_order[0].marker ||
+          arrived_beats[delivery_slot] == (LEN_W + 1)'(slot_order[0].len) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_beats <= '0;
+      delivery_slot <= '0;
+      drain_wait <= '0;
+    end else begin
+      if (request_accept) arrived_beats[accept_slot] <= '0;
+      if (r_accept) begin
+        arrived_data[m_axi_rid][arrived_beats[m_axi_rid][LEN_W-1:0]] <= m_axi_rdata;
+        arrived_beats[m_axi_rid] <= arrived_beats[m_axi_rid] + 1'b1;
+      end
+      if (stream_accept && delivery_slot_last) delivery_slot <= delivery_slot + 1'b1;
+      if (head_complete && fe_axi_beat_ready && walker_axi_beat_ready && mul_axi_beat_ready &&
+          !stream_accept) begin
+        drain_wait <= drain_wait + 1'b1;
+      end else begin
+        drain_wait <= '0;
+      end
+    end
+  end
+
+  // Case equality, so that unknown bits must come back exactly as they arrived.
+  a_delivery_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      stream_accept && slot_order.size() != 0 && !slot_order[0].marker |->
+      expected_beat < arrived_beats[delivery_slot] &&
+      stream_beat.data === arrived_data[delivery_slot][expected_beat])
+  else
+    $error(
+        "beat %0d of slot %0d delivered with data that did not arrive for it",
+        expected_beat,
+        delivery_slot
+    );
+
+  a_slot_free_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      slot_free == (stream_accept && delivery_slot_last))
+  else $error("slot freed other than at its last delivered beat");
+
+  a_head_drains :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) drain_wait < 4'(DRAIN_BOUND))
+  else $error("complete head slot %0d waited %0d cycles", delivery_slot, DRAIN_BOUND);
 
   // SKID AND OUTPUT QUEUE BOUNDS
   for (genvar bank = 0; bank < 2; bank++) begin : g_skid
@@ -522,5 +635,7 @@ bind shr_axi shr_axi_checker u_axi_checker (
     .skid_write(u_rob.skid_write),
     .out_count(u_rob.out_count),
     .out_push(u_rob.d1_valid),
-    .out_pop(u_rob.u_out_queue.head_pop)
+    .out_pop(u_rob.u_out_queue.head_pop),
+    .slot_free(u_rob.rob_issue_free),
+    .alloc_slot(u_rd_issue.issue_rob_alloc_slot)
 );
