@@ -27,22 +27,30 @@ four cycles or more closes its loop through one adder.
      - Latency
      - Function
    * - ``shr_fp32_add``
-     - 3
+     - 3, or 4 with ``ROUND_STAGE``
      - FP32 sum. Stage 1 aligns the smaller operand on the exponent
        difference. Stage 2 adds; a negative difference of equal exponents
        takes the reverse subtraction so no negate is needed. Stage 3 has two
        paths. A sum that needs a shift of two places or less is rounded. A
        longer shift only follows a subtraction of operands whose exponents
        differ by one or less, which is exact, so that path counts leading
-       zeros and skips the rounder.
+       zeros and skips the rounder. The chosen fraction, the rounding
+       decision and both exponents that the increment can give, with their
+       range checks, then go to the increment and pack. With ``ROUND_STAGE``
+       set they pass a flop first
    * - ``shr_lane_mul``
-     - 3
+     - 4
      - BF16 stream operand times an FP32 coefficient (8 × 24 significands),
        rounded once to FP32. A BF16 coefficient given as ``{bf16, 16'h0}``
-       gives an exact product. Stage 1 multiplies and stage 2 rounds and
-       packs. Unlike the other cells, the product then leaves from an output
-       flop, because the multiply array compares lane products before its
-       own register.
+       gives an exact product. Stage 1 multiplies the stream significand by
+       the coefficient significand in two parts, split at bit 12, and forms
+       the exponent for each outcome of the normalize and the rounding carry,
+       each with its underflow and overflow check. Stage 2 adds the parts
+       over the top 20 product bits, normalizes and decides the rounding.
+       Stage 3 increments the fraction and picks the exponent on its carry,
+       so nothing is added after the carry. Unlike the other cells, the
+       product then leaves from an output flop, because the multiply array
+       compares lane products before its own register.
    * - ``shr_fp32_mul``
      - 3
      - FP32 × FP32. Stage 1 reduces the 24 partial products to a sum and a
@@ -55,12 +63,50 @@ four cycles or more closes its loop through one adder.
 
 The adder had two stages at first. Synthesis of the whole design at the slow
 corner showed its alignment and add in one stage missing 2,500 ps by about
-450 ps, so the add now has a stage of its own. A first synthesis of each cell
-alone at the slow ASAP7 corner with a 2,500 ps clock and 400 ps of output
-delay met timing for all three cells, and synthesis estimated about
-1,100 ps to spare for each if built for speed. The output unit, which feeds
-128 adders back into its accumulators, also met 2,500 ps. These runs were made
-by hand, and no make target repeats them yet.
+450 ps, so the add now has a stage of its own. The lane multiplier normalized,
+rounded and packed in one stage until the path report of ``make synth`` showed
+that stage 340 ps short, through the select on the leading product bit, the
+increment and the range checks in a row. The rounding now has a stage of its
+own, which takes the lane multiplier from three cycles to four. The 8 × 24
+product with its carry chain then missed the cycle by about 300 ps in the path
+report of ``make synth-unit-mul_array``, so the multiply is split into two
+parts that stage 2 adds. The adder's last stage, feeding the next adder of the
+multiply array's trees, then missed the cycle by about 190 ps in the same
+report, so the tree adders take the round stage. The units size their delay
+lines from the latencies in ``shr_fp_pkg``, so only that package states them.
+
+Synthesis builds each sum and product to just meet its own estimate of timing
+after layout, and builds a carry chain as a ripple wherever that estimate
+allows. The path report times the same netlist with high-fanout nets
+unbuffered, so a stage that is full by the estimate shows negative there.
+Only a register between two steps is kept as written. Parallel forms in the
+text, such as increments of both alignments ahead of the select or a prefix
+tree for the carries, were rebuilt into one ripple chain behind the select and
+gained nothing.
+
+``make synth-cells`` synthesizes each cell alone with the port budgets of a
+unit, where an output keeps 1,000 ps for its reader. The adder is built
+without its round stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Cell
+     - Path report slack (ps)
+     - Worst path
+   * - ``shr_fp32_add``
+     - +111.3
+     - last stage to ``out_sum``
+   * - ``shr_fp32_mul``
+     - +148.7
+     - rounding stage to ``out_product``
+   * - ``shr_lane_mul``
+     - +561.9
+     - low part of the multiply
+   * - ``shr_fifo``
+     - +501.1
+     - read pointer to ``pop_data``
 
 Helper functions
 ----------------
@@ -113,6 +159,13 @@ Storage and control cells
        flops. Larger arrays map to one ``fakeram7_128x64`` when they fit in
        128 × 64, else to ``fakeram7_256x256`` macros side by side for up to
        256 words. Any other size stops elaboration with an error
+   * - ``shr_delay_line``
+     - ``STAGES``
+     - Valid bit and a ``WIDTH``-bit record delayed by ``STAGES`` flops, so
+       that a tag travels beside an arithmetic cell. Each data stage loads
+       only when the stage before it holds a valid record. ``busy`` is high
+       while any stage holds one. The multiply array, the output unit's
+       accumulators and its reciprocal take their tag pipelines from it
    * - ``shr_fifo``
      - 1
      - Flop FIFO of ``DEPTH`` ≥ 2 entries with ``count``. ``push_ready`` and

@@ -50,7 +50,9 @@ module shr_mul_reduce
 
     assign add_a_in_valid[head] = in_valid && in_meta.index[0] && in_head_valid[head];
 
-    shr_fp32_add u_add_a (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add_a (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (add_a_in_valid[head]),
@@ -61,7 +63,7 @@ module shr_mul_reduce
     );
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(pair_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_meta_a (
@@ -90,7 +92,9 @@ module shr_mul_reduce
 
     assign add_b_in_valid[head] = meta_a_valid && meta_a.pair[0] && add_a_valid[head];
 
-    shr_fp32_add u_add_b (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add_b (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (add_b_in_valid[head]),
@@ -101,7 +105,7 @@ module shr_mul_reduce
     );
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(half_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_meta_b (
@@ -136,7 +140,9 @@ module shr_mul_reduce
 
     assign add_c_in_valid[head] = level_c_pass && meta_b.half && add_b_valid[head];
 
-    shr_fp32_add u_add_c (
+    shr_fp32_add #(
+        .ROUND_STAGE(1'b1)
+    ) u_add_c (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (add_c_in_valid[head]),
@@ -147,7 +153,7 @@ module shr_mul_reduce
     );
   end
 
-  shr_mul_delay #(
+  shr_delay_line #(
       .WIDTH ($bits(item_meta_t)),
       .STAGES(ADD_STAGES)
   ) u_meta_c (
