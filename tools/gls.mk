@@ -1,0 +1,57 @@
+# GATE-LEVEL SIMULATION (outside CI)
+# The synthesized netlist of the whole design in the simulator, with the PDK's
+# cell models and the SRAM macros' own models, from unknown state. Cell timing
+# is off, so the runs check function and reset, not delays.
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST ?= $(BUILD)/synth/shr_attn/shr_attn.v
+GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_THREADS ?= 4
+GLS_FLAGS = $(SIM_FLAGS) -nospecify --threads $(GLS_THREADS)
+GLS_DESIGN = $(GLS_NETLIST) $(addprefix -v ,$(GLS_CELLS)) -f $(MACROS_F)
+GLS_SMOKE_SEED := 11
+
+# The checkers are left out, because they bind to signals inside the units
+# that the netlist no longer has. The tests still read the counter package of
+# the power monitor, so it is cut from the monitor's file unchanged.
+$(GLS_DIR)/shr_power_pkg.sv: dv/checkers/shr_power_monitor.sv
+	@mkdir -p $(@D)
+	sed -n '/^package shr_power_pkg;/,/^endpackage/p' $< > $@
+	@grep -q '^endpackage' $@ || { echo "no counter package in $<"; rm -f $@; exit 1; }
+
+# gls_result: log, test name. Exit 0 and the closing line with no failure.
+define gls_result
+	status=$$?; \
+	grep -e "ERROR" -e "Error" -e "ulp" $(1) | head -20; \
+	result=$$(grep "^$(2): [0-9]* passed, [0-9]* failed" $(1)); \
+	if [ -z "$$result" ]; then echo "$(2): no result line in $(1)"; exit 1; fi; \
+	echo "$$result"; \
+	set -- $$result; [ $$status -eq 0 ] && [ $$2 -ge 1 ] && [ $$4 -eq 0 ]
+endef
+
+.PHONY: gls-smoke gls-reset gls-reset-rtl
+
+gls-smoke: $(GLS_DIR)/shr_power_pkg.sv
+	@test -f $(GLS_NETLIST) || { echo "no netlist: $(GLS_NETLIST) (make synth)"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@start=$$(date +%s); \
+	$(SIM) $(GLS_FLAGS) $(GLS_DESIGN) $(GLS_DIR)/shr_power_pkg.sv -f $(TB_F) --top tb_shr_attn \
+	  --seed $(GLS_SMOKE_SEED) +TEST=smoke +SEED=$(GLS_SMOKE_SEED) > $(GLS_DIR)/smoke.log 2>&1; \
+	status=$$?; echo "run time $$(( $$(date +%s) - start )) s"; (exit $$status); \
+	$(call gls_result,$(GLS_DIR)/smoke.log,smoke)
+
+gls-reset:
+	@test -f $(GLS_NETLIST) || { echo "no netlist: $(GLS_NETLIST) (make synth)"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@start=$$(date +%s); \
+	$(SIM) $(GLS_FLAGS) rtl/common/shr_pkg.sv $(GLS_DESIGN) dv/gls/tb_shr_gls_reset.sv \
+	  --top tb_shr_gls_reset > $(GLS_DIR)/reset.log 2>&1; \
+	status=$$?; echo "run time $$(( $$(date +%s) - start )) s"; (exit $$status); \
+	$(call gls_result,$(GLS_DIR)/reset.log,gls-reset)
+
+# The same bench on the RTL, to show that it passes where the design is known good.
+gls-reset-rtl:
+	@mkdir -p $(GLS_DIR)
+	@$(SIM) $(SIM_FLAGS) -f $(RTL_F) -f $(MACROS_F) dv/gls/tb_shr_gls_reset.sv \
+	  --top tb_shr_gls_reset > $(GLS_DIR)/reset_rtl.log 2>&1; \
+	$(call gls_result,$(GLS_DIR)/reset_rtl.log,gls-reset)
