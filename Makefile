@@ -30,6 +30,7 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/elab.mk tools/synth.mk tools/power.mk
+include tools/eqcheck.mk tools/gls.mk
 
 # MODEL CHECKING (outside CI)
 MODELS := read_stream append_hazard
