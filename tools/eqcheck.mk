@@ -11,7 +11,7 @@ EQ_UNITS := frontend topk walker axi softmax output mul_array
 EQ_THREADS ?= 4
 EQ_WALL_S ?= 3600
 EQ_MACRO_LIBS := $(filter %fakeram7_256x256.lib %fakeram7_128x64.lib,$(SYNTH_LIBS))
-EQ_SYNTH_INPUTS := $(SYNTH_INPUTS) tools/eqcheck_synth.tcl tools/eqcheck.mk
+EQ_SYNTH_INPUTS := $(SYNTH_INPUTS) tools/eqcheck_synth.tcl
 
 # Routed netlists of the layout flow, one folder a unit.
 EQ_ROUTED_DIR ?= $(BUILD)/pnr
@@ -40,17 +40,37 @@ define eq_job
 endef
 comma := ,
 
-# eq_run: unit folder, job name. Only exit 0 is a proof: 1 is a difference,
-# 2 an open proof and 3 to 5 a refused input or a tool that could not run.
+# eq_run: unit folder, job name. Only exit 0 with a passing report is a
+# proof: 1 is a difference, 2 an open proof and 3 to 5 a refused input or a
+# tool that could not run.
 define eq_run
-	@rm -f $(1)/$(2).pass $(1)/$(2).json $(1)/$(2).eq.log
+	@rm -f $(1)/$(2).pass $(1)/$(2).json $(1)/$(2).eq.log $(1)/$(2).summary
 	cd $(1) && { $(EQ) --config $(2).yaml > $(2).out 2>&1; echo $$? > $(2).rc; }
 	@grep -h "Verdict:" $(1)/$(2).out || echo "no verdict in $(1)/$(2).out"
 	@test "$$(cat $(1)/$(2).rc)" = 0 || { tail -20 $(1)/$(2).out; echo "equivalence not proved: $(1) $(2), exit $$(cat $(1)/$(2).rc)"; exit 1; }
+	@python3 -c "$$EQ_SUMMARY" $(1)/$(2).json $(notdir $(1)) $(2) $(1)/$(2)/netlist.v > $(1)/$(2).summary || exit 1
+	@cat $(1)/$(2).summary
 	@touch $(1)/$(2).pass
 endef
 
-.PHONY: eqcheck eqcheck-routed
+# One line a proof: unit, netlist, its cells, wall time, peak memory, outputs
+# and macro pins compared, registers of the RTL and of the netlist.
+define EQ_SUMMARY_SCRIPT
+import json, re, sys
+report = json.load(open(sys.argv[1]))
+if report.get("end") != "pass" or report.get("verdict") != "EQUIVALENT":
+    sys.exit("report does not say pass: " + sys.argv[1])
+cell = re.compile(r"^\s*(\w+_ASAP7_75t_[RLS]|fakeram7_\w+)\s")
+cells = sum(1 for line in open(sys.argv[4]) if cell.match(line))
+used = report["resources"]
+counted = report["counted"]
+print("%s %s cells %d wall_s %.0f rss_mb %d outputs %d macro_pins %d registers %d/%d" % (
+    sys.argv[2], sys.argv[3], cells, used["wall_s"], used["peak_rss_mb"],
+    counted["outputs_compared"], counted["box_pins_compared"], *counted["stores"]))
+endef
+export EQ_SUMMARY := $(EQ_SUMMARY_SCRIPT)
+
+.PHONY: eqcheck eqcheck-routed eqcheck-summary
 .PRECIOUS: $(EQ_DIR)/%/synth.pass $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v
 
 eqcheck: $(addprefix eqcheck-unit-,$(EQ_UNITS))
@@ -58,6 +78,9 @@ eqcheck-routed: $(addprefix eqcheck-routed-unit-,$(EQ_UNITS))
 
 eqcheck-unit-%: $(EQ_DIR)/%/synth.pass
 	@:
+
+eqcheck-summary:
+	@cat $(wildcard $(EQ_DIR)/*/*.summary) /dev/null
 
 # Reference: the unit's RTL as word-level cells, the macros as library cells.
 $(EQ_DIR)/%/ref/ref.v: $(EQ_SYNTH_INPUTS)
@@ -77,7 +100,7 @@ $(EQ_DIR)/%/synth/netlist.v: $(EQ_SYNTH_INPUTS)
 	  || { tail -30 $(@D)/synth.log; exit 1; }
 	@mv $(@D)/shr_$*.v $@
 
-$(EQ_DIR)/%/synth.pass: $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v
+$(EQ_DIR)/%/synth.pass: $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v tools/eqcheck.mk
 	$(call eq_job,$*,synth/netlist.v,synth/stages,"report_json: 'synth.json'" "log_file: 'synth.eq.log'") > $(EQ_DIR)/$*/synth.yaml
 	$(call eq_run,$(EQ_DIR)/$*,synth)
 
