@@ -10,6 +10,7 @@ EQ_DIR := $(BUILD)/eqcheck
 EQ_UNITS := frontend topk walker axi softmax output mul_array
 EQ_THREADS ?= 4
 EQ_WALL_S ?= 3600
+EQ_RSS_GB ?= 6
 EQ_MACRO_LIBS := $(filter %fakeram7_256x256.lib %fakeram7_128x64.lib,$(SYNTH_LIBS))
 EQ_SYNTH_INPUTS := $(SYNTH_INPUTS) tools/eqcheck_synth.tcl
 
@@ -18,7 +19,7 @@ EQ_ROUTED_DIR ?= $(BUILD)/pnr
 EQ_ROUTED_NETLIST = $(firstword $(wildcard $(EQ_ROUTED_DIR)/$(1)/results/asap7/*/base/6_final.v))
 
 # Fill, tap and decap cells have no logic; the layout adds them.
-EQ_PHYSICAL_CELLS := FILLER* FILLERxp5* TAPCELL* DECAP*
+EQ_PHYSICAL_CELLS := FILLER* TAPCELL* DECAP*
 
 # eq_job: unit, netlist path and stages folder inside the unit folder, extra lines
 define eq_job
@@ -36,6 +37,7 @@ define eq_job
 	  "hints: ['$(3)']" \
 	  "threads: $(EQ_THREADS)" \
 	  "budget_wall_s: $(EQ_WALL_S)" \
+	  "budget_rss_gb: $(EQ_RSS_GB)" \
 	  $(4)
 endef
 comma := ,
