@@ -36,6 +36,7 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/elab.mk tools/synth.mk tools/power.mk tools/pnr.mk
+include tools/eqcheck.mk tools/gls.mk
 
 # MODEL CHECKING (outside CI)
 MODELS := read_stream append_hazard
