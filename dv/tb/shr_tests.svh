@@ -588,6 +588,10 @@ class shr_tests;
     env.run_batch();
   endtask
 
+  // Under Verilator a dist bucket is drawn before the other constraints are solved, so a
+  // draw whose bucket conflicts with them fails there and is tried again.
+  localparam int RANDOMIZE_ATTEMPTS = 400;
+
   `include "shr_tests_append.svh"
   `include "shr_tests_random.svh"
 

@@ -242,12 +242,17 @@ task append_random();
     shr_memory_profile profile;
     profile = new();
     profile.srandom(int'(env.rng.next()));
-    if (!profile.randomize() with {
+    begin
+      bit drawn;
+      drawn = 1'b0;
+      for (int attempt = 0; attempt < RANDOMIZE_ATTEMPTS && !drawn; attempt++) begin
+        drawn = profile.randomize() with {
           backpressure;
           interleave;
           aw_hold inside {[1 : 4]};
-        }) begin
-      env.scoreboard.error("memory profile: randomize failed");
+        };
+      end
+      if (!drawn) env.scoreboard.error("memory profile: randomize failed");
     end
     apply_profile(profile);
     $display("%s: batch %0d memory: %s", env.test_name, batch, profile.describe());

@@ -13,8 +13,13 @@ function shr_memory_profile draw_profile();
   shr_memory_profile profile;
   profile = new();
   profile.srandom(int'(env.rng.next()));
-  if (!profile.randomize()) env.scoreboard.error("memory profile: randomize failed");
-  apply_profile(profile);
+  for (int attempt = 0; attempt < RANDOMIZE_ATTEMPTS; attempt++) begin
+    if (profile.randomize()) begin
+      apply_profile(profile);
+      return profile;
+    end
+  end
+  env.scoreboard.error("memory profile: randomize failed");
   return profile;
 endfunction
 
@@ -43,9 +48,7 @@ function shr_job_item draw_item(int max_pages, int max_topk, bit allow_append, b
   item.allow_errors = allow_errors;
   item.fixed_pages = fixed_pages;
 
-  // Under Verilator many draws of this class fail where the simulator finds
-  // a solution at once, so a failed draw is tried again.
-  for (int attempt = 0; attempt < 40; attempt++) if (item.randomize()) return item;
+  for (int attempt = 0; attempt < RANDOMIZE_ATTEMPTS; attempt++) if (item.randomize()) return item;
   env.scoreboard.error(
       $sformatf(
       "job item: randomize failed (pages %0d, k %0d, fixed %0d)", max_pages, max_topk, fixed_pages
