@@ -111,7 +111,7 @@ check-model:
 # %Error line is added to the failure count.
 TB_VERILATOR_DIR := $(TB_BUILD)/verilator
 TB_COVERAGE_DIR := $(TB_BUILD)/coverage
-VERILATOR_JOBS := 4
+VERILATOR_JOBS ?= $(shell nproc)
 VERILATOR_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(VERILATOR_JOBS) \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --top-module tb_shr_attn -o tb_shr_attn
 VERILATOR_TESTS := smoke errors append-hazard
@@ -165,8 +165,8 @@ tb-verilator:
 test-verilator: $(addprefix verilator-,$(VERILATOR_TESTS))
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
-# Every top-level test runs on a build with line and branch coverage, four at
-# a time, the longest first. Their data is merged, the exclusions are dropped, and lcov's summary
+# Every top-level test runs on a build with line and branch coverage, one a
+# core, the longest first. Their data is merged, the exclusions are dropped, and lcov's summary
 # of each unit must reach the goal for lines and for branches. The top level is
 # wiring only and has no coverage points. The SRAM macro models stand in for
 # the PDK's macros and are left out of every row, the all-units row included.
