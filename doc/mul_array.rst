@@ -220,6 +220,22 @@ The same report gives 89,931 registers and 65,459 um² against 68,803 and
 and wider first stage, the product queue's fifth entry and the tree adders'
 round stage.
 
+Reduced build
+-------------
+
+The parameter ``BUILT_HEADS`` (1 to ``HEADS``, default ``HEADS``) sets how
+many heads of lanes are built. Heads from ``BUILT_HEADS`` up get no query
+registers, lanes, bound registers, adder tree or reduction adders. Their lane
+valids and products are tied to zero, so their logits and PV products are zero
+and their score bounds never take part. The decode and the lane load enables
+are unchanged, which keeps the checker's load assertions true. The ports keep
+their full types.
+
+A reduced build is for layout only. It gives wrong results for any job with
+more heads than it builds, so the shipped design and every simulation use the
+default. The layout of the multiply array builds one head (Synthesis
+constraints and results, Layout).
+
 Verification
 ------------
 

@@ -2,7 +2,9 @@
 module shr_mul_array
   import shr_pkg::*;
   import shr_mul_pkg::*;
-(
+#(
+    parameter int unsigned BUILT_HEADS = HEADS  // fewer for layout only
+) (
     input logic                   clk,
     input logic                   rst_n,
     input job_params_t [JOBS-1:0] fe_all_job_params,
@@ -32,6 +34,10 @@ module shr_mul_array
     input  logic     output_mul_product_ready,
     output product_t mul_output_product
 );
+
+  if (BUILT_HEADS < 1 || BUILT_HEADS > HEADS) begin : g_built_heads_check
+    $error("BUILT_HEADS must be 1 to HEADS");
+  end
 
   localparam int unsigned LAST_BEAT = BURST_MAX - 1;
   localparam int unsigned LAST_PART = TOKENS / 2 - 1;
@@ -240,7 +246,7 @@ module shr_mul_array
   logic  [HEADS-1:0][GROUP_CHANNELS-1:0] lane_valid_s3;
   fp32_t [HEADS-1:0][GROUP_CHANNELS-1:0] lane_product_s3;
 
-  for (genvar head = 0; head < HEADS; head++) begin : g_lane_head
+  for (genvar head = 0; head < BUILT_HEADS; head++) begin : g_lane_head
     for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
       shr_lane_mul u_lane_mul (
           .clk        (clk),
@@ -252,6 +258,13 @@ module shr_mul_array
           .out_product(lane_product_s3[head][lane])
       );
     end
+  end
+
+  // Heads left out of a reduced build give no products, so their results stay zero and
+  // their valid bits stay low.
+  for (genvar head = BUILT_HEADS; head < HEADS; head++) begin : g_unbuilt_lane_head
+    assign lane_valid_s3[head]   = '0;
+    assign lane_product_s3[head] = '0;
   end
 
   // LANE SIDEBAND
@@ -341,7 +354,7 @@ module shr_mul_array
   logic  [HEADS-1:0] tree_valid;
   fp32_t [HEADS-1:0] tree_sum;
 
-  for (genvar head = 0; head < HEADS; head++) begin : g_tree
+  for (genvar head = 0; head < BUILT_HEADS; head++) begin : g_tree
     logic [GROUP_CHANNELS/2-1:0] key_pair_valid;
 
     for (genvar pair = 0; pair < GROUP_CHANNELS / 2; pair++) begin : g_pair
@@ -359,6 +372,11 @@ module shr_mul_array
         .sum_valid  (tree_valid[head]),
         .sum        (tree_sum[head])
     );
+  end
+
+  for (genvar head = BUILT_HEADS; head < HEADS; head++) begin : g_unbuilt_tree
+    assign tree_valid[head] = 1'b0;
+    assign tree_sum[head]   = '0;
   end
 
   // TREE SIDEBAND
