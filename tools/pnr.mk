@@ -8,7 +8,7 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_INPUTS := $(PNR_CONFIG) syn/pnr/reset_tree.tcl syn/pnr/unit_report.tcl syn/shr_attn.sdc tools/pnr.mk
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
-.PRECIOUS: $(BUILD)/pnr/%/flow.done
+.PRECIOUS: $(BUILD)/pnr/%/flow.done $(BUILD)/synth/pnr_%/summary.txt
 
 pnr: $(addprefix $(BUILD)/pnr/,$(addsuffix /flow.done,$(PNR_UNITS)))
 	python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr $(PNR_UNITS)
@@ -19,9 +19,20 @@ pnr-report:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/pnr/%/flow.done
 	python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr $*
 
-# The unit netlist is the one of synth-units, built here with PNR_CORES threads.
+# REDUCED UNITS
+# A unit too large for the flow on the build machine is laid out at a reduced
+# size, set by a parameter of its RTL. It is synthesized apart from synth-units,
+# whose netlist stays full size.
+PNR_PARAMETERS_mul_array ?= BUILT_HEADS=1
+pnr_synth_dir = $(BUILD)/synth/$(if $(PNR_PARAMETERS_$(1)),pnr_$(1),unit_$(1))
+
+$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_INPUTS)
+	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/pnr_$*,1,,$(PNR_PARAMETERS_$*))
+
+# The unit netlist is built here with PNR_CORES threads.
+.SECONDEXPANSION:
 $(BUILD)/pnr/%/flow.done: SYNTH_THREADS = $(PNR_CORES)
-$(BUILD)/pnr/%/flow.done: $(BUILD)/synth/unit_%/summary.txt $(PNR_INPUTS)
+$(BUILD)/pnr/%/flow.done: $$(call pnr_synth_dir,$$*)/summary.txt $(PNR_INPUTS)
 	@command -v laypnr >/dev/null || { echo "missing tool: the router (laypnr)" >&2; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	rm -rf $(BUILD)/pnr/$*
@@ -31,7 +42,7 @@ $(BUILD)/pnr/%/flow.done: $(BUILD)/synth/unit_%/summary.txt $(PNR_INPUTS)
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$*) \
 	  FLOW_VARIANT=base \
 	  PNR_UNIT=$* \
-	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/unit_$*/shr_$*.v) \
+	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*)/shr_$*.v) \
 	  OPENROAD_EXE=$(PNR_EXE) \
 	  NUM_CORES=$(PNR_CORES) \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 \

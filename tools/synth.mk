@@ -18,14 +18,15 @@ SYNTH_UNITS := frontend walker axi mul_array topk softmax output
 SYNTH_GROUPS := $(addprefix u_,$(SYNTH_UNITS))
 SYNTH_CELLS := fp32_add fp32_mul lane_mul fifo
 
-# synth_run: top, file lists, result folder, unit_ports, units kept whole
+# synth_run: top, file lists, result folder, unit_ports, units kept whole,
+# parameters of the top as name=value
 define synth_run
 	@mkdir -p $(3)
 	@rm -f $(3)/run.json $(3)/summary.txt
 	$(SYNTH) --run-record $(3)/run.json tools/synth.tcl top=$(1) files="$(2)" \
 	  sdc=$(SYNTH_SDC) out=$(3) libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
 	  threads=$(SYNTH_THREADS) unit_ports=$(4) groups="$(addprefix u_,$(5))" \
-	  keep="$(addprefix shr_,$(5))" > $(3)/synth.log 2>&1 \
+	  keep="$(addprefix shr_,$(5))" parameters="$(6)" > $(3)/synth.log 2>&1 \
 	  || { tail -30 $(3)/synth.log; exit 1; }
 endef
 

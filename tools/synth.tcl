@@ -1,7 +1,7 @@
 # ARGUMENTS
 # Words of the form key=value. top, files, sdc, out and libs are needed, and
 # libs lists the macros' libraries last because the first sets the units.
-array set option {dont_use {} groups {} keep {} threads 1 unit_ports 0}
+array set option {dont_use {} groups {} keep {} parameters {} threads 1 unit_ports 0}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "argument not of the form key=value: $word"
@@ -52,7 +52,11 @@ if {[llength $option(dont_use)] > 0} {
   set_dont_use $option(dont_use)
 }
 
-read_rtl -top $option(top) {*}$sources
+set parameter_options {}
+foreach parameter $option(parameters) {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $option(top) {*}$parameter_options {*}$sources
 if {[llength $option(keep)] > 0} {
   set_keep_hierarchy {*}$option(keep)
 }
