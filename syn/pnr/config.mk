@@ -33,6 +33,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The multiply array is laid out with fewer heads of lanes but keeps every port
+# of the full unit, and its smaller die has too few pin sites at every second
+# track, so its pins may take every track.
+ifeq ($(PNR_UNIT),mul_array)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # TIMING REPAIR
 # Hold is repaired on estimated wires, and the extracted routes of the final
 # timing come out a few picoseconds shorter at the fast corner.
