@@ -7,7 +7,7 @@ PNR_UNITS ?= frontend topk walker axi softmax output mul_array
 PNR_CONFIG := syn/pnr/config.mk
 PNR_INPUTS := $(PNR_CONFIG) syn/pnr/reset_tree.tcl syn/pnr/unit_report.tcl syn/shr_attn.sdc tools/pnr.mk
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) FORCE
 .PRECIOUS: $(BUILD)/pnr/%/flow.done $(BUILD)/synth/pnr_%/summary.txt
 
 pnr: $(addprefix $(BUILD)/pnr/,$(addsuffix /flow.done,$(PNR_UNITS)))
@@ -26,7 +26,13 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/pnr/%/flow.done
 PNR_PARAMETERS_mul_array ?= BUILT_HEADS=1
 pnr_synth_dir = $(BUILD)/synth/$(if $(PNR_PARAMETERS_$(1)),pnr_$(1),unit_$(1))
 
-$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_INPUTS)
+# The parameters are kept in a file that changes only with them, so a new
+# value brings a new synthesis run.
+$(BUILD)/synth/pnr_%/parameters.txt: FORCE
+	@mkdir -p $(@D)
+	@echo '$(PNR_PARAMETERS_$*)' | cmp -s - $@ || echo '$(PNR_PARAMETERS_$*)' > $@
+
+$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_INPUTS) $(BUILD)/synth/pnr_%/parameters.txt
 	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/pnr_$*,1,,$(PNR_PARAMETERS_$*))
 
 # The unit netlist is built here with PNR_CORES threads.
