@@ -233,7 +233,7 @@ their full types.
 
 A reduced build is for layout only. It gives wrong results for any job with
 more heads than it builds, so the shipped design and every simulation use the
-default. The layout of the multiply array builds one head (Synthesis
+default. The layout of the multiply array builds two heads (Synthesis
 constraints and results, Layout).
 
 Verification
