@@ -1,46 +1,10 @@
 # ARGUMENTS
-# Words of the form key=value: top, files, sdc, libs, out and stages are
-# needed. The settings follow synth.tcl for a unit, so that the stages written
-# here describe the same build as the netlist that goes to layout.
-array set option {dont_use {} threads 1 unit_ports 1}
-foreach word $argv {
-  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
-    error "argument not of the form key=value: $word"
-  }
-  set option($key) $value
-}
-foreach key {top files sdc libs out stages} {
-  if {![info exists option($key)] || $option($key) eq ""} {
-    error "missing argument $key="
-  }
-}
-
-# SOURCES
-proc read_file_list {list_file} {
-  set sources {}
-  set channel [open $list_file r]
-  set text [read $channel]
-  close $channel
-  foreach line [split $text "\n"] {
-    regsub {//.*$} $line {} line
-    regsub {#.*$} $line {} line
-    set words [regexp -all -inline {\S+} $line]
-    if {[llength $words] == 0} continue
-    if {[lindex $words 0] eq "-f"} {
-      lappend sources {*}[read_file_list [lindex $words 1]]
-    } elseif {[llength $words] == 1 && ![string match -* [lindex $words 0]]} {
-      lappend sources [lindex $words 0]
-    } else {
-      error "$list_file: cannot read the line '$line'"
-    }
-  }
-  return $sources
-}
-
-set sources {}
-foreach list_file $option(files) {
-  lappend sources {*}[read_file_list $list_file]
-}
+# top, files, sdc, libs, out and stages are needed. The settings follow
+# synth.tcl for a unit, so that the stages written here describe the same
+# build as the netlist that goes to layout.
+source [file join [file dirname [info script]] synth_inputs.tcl]
+read_options $argv {dont_use {} threads 1 unit_ports 1} {top files sdc libs out stages}
+set sources [read_file_lists $option(files)]
 
 # LIBRARIES AND DESIGN
 foreach library $option(libs) {

@@ -16,7 +16,8 @@ SYNTH_THREADS ?= 4
 # that the path report of the netlist can be the gate.
 SYNTH_FIGURES ?= derate 0.15 pin_trees 4 hand_over 0
 SYNTH_SDC := syn/shr_attn.sdc
-SYNTH_INPUTS := $(RTL_F) $(wildcard rtl/*/*.f rtl/*/*.sv) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
+SYNTH_INPUTS := $(RTL_F) $(wildcard rtl/*/*.f rtl/*/*.sv) $(SYNTH_SDC) tools/synth.tcl tools/synth_inputs.tcl \
+  tools/synth.mk
 
 SYNTH_UNITS := frontend walker axi mul_array topk softmax output
 SYNTH_GROUPS := $(addprefix u_,$(SYNTH_UNITS))

@@ -1,47 +1,10 @@
 # ARGUMENTS
-# Words of the form key=value. top, files, sdc, out and libs are needed, and
-# libs lists the macros' libraries last because the first sets the units.
-array set option {dont_use {} figures {} groups {} keep {} parameters {} threads 1 unit_ports 0}
-foreach word $argv {
-  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
-    error "argument not of the form key=value: $word"
-  }
-  set option($key) $value
-}
-foreach key {top files sdc out libs} {
-  if {![info exists option($key)] || $option($key) eq ""} {
-    error "missing argument $key="
-  }
-}
-
-# SOURCES
-# File lists hold one path a line, comments and nested -f lists, with paths
-# counted from the folder the run starts in.
-proc read_file_list {list_file} {
-  set sources {}
-  set channel [open $list_file r]
-  set text [read $channel]
-  close $channel
-  foreach line [split $text "\n"] {
-    regsub {//.*$} $line {} line
-    regsub {#.*$} $line {} line
-    set words [regexp -all -inline {\S+} $line]
-    if {[llength $words] == 0} continue
-    if {[lindex $words 0] eq "-f"} {
-      lappend sources {*}[read_file_list [lindex $words 1]]
-    } elseif {[llength $words] == 1 && ![string match -* [lindex $words 0]]} {
-      lappend sources [lindex $words 0]
-    } else {
-      error "$list_file: cannot read the line '$line'"
-    }
-  }
-  return $sources
-}
-
-set sources {}
-foreach list_file $option(files) {
-  lappend sources {*}[read_file_list $list_file]
-}
+# top, files, sdc, out and libs are needed, and libs lists the macros'
+# libraries last because the first sets the units.
+source [file join [file dirname [info script]] synth_inputs.tcl]
+read_options $argv {dont_use {} figures {} groups {} keep {} parameters {} threads 1 unit_ports 0} \
+  {top files sdc out libs}
+set sources [read_file_lists $option(files)]
 file mkdir $option(out)
 
 # LIBRARIES AND DESIGN
