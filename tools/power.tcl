@@ -13,10 +13,12 @@ read_sdc $::env(POWER_SDC)
 # ACTIVITY
 # Register outputs and the unit's ports come from the window. The tool gives
 # every pin on a defined clock the clock's own activity and ignores the dump,
-# so a window in which the unit clock is stopped at 0 ties the clock port to 0.
+# so for a window in which the unit clock is stopped, the clock is defined again
+# once the dump has been read, with a period of one second and so no edge in
+# the window. Removing the clock or tying it to 0 made report_power crash.
 read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_VCD)
 if {$::env(POWER_CLOCK_STOPPED)} {
-  set_case_analysis 0 [get_ports clk]
+  create_clock -name clk -period 1e12 [get_ports clk]
 }
 report_activity_annotation
 set loaded [clock milliseconds]
