@@ -44,40 +44,55 @@ fold a new key into its page's summary.
   on four SRAM macros), taking R beats out of order and interleaved across IDs.
 - Append jobs with a read-modify-write of the summary and a four-entry hazard
   table against every summary read.
-- Every read and write error ends its own job with a status code; descriptor
-  read and completion write errors halt the engine cleanly.
+- Every read and write error ends its own job with a status code, and the
+  error capture names the failing job; descriptor read and completion write
+  errors halt the engine cleanly.
 - A clock gate per unit; no flop outside the front end is clocked while idle.
 
 The specification is `doc/interface.rst`; the unit structure is in
-`doc/microarchitecture.rst` and the notes beside it. The review of the plan is
-`doc/design_review.rst`, and the protocol models are described in
-`doc/models.rst`.
+`doc/microarchitecture.rst` and the unit notes beside it. The review of the
+plan is `doc/design_review.rst`, the protocol models are described in
+`doc/models.rst`, the proofs in `doc/formal.rst` and the test plan with its
+cover points in `doc/test_plan.rst`.
 
 ## Running
 
 ```
-make lint test elab      # lint, every unit and top-level test, the design-read check
-make mutants             # the 30 deliberate test bugs against their unit tests
-make model               # the Murphi models of the read stream and the append hazard
-make synth               # the whole design through synthesis at the slow corner
-make test-verilator      # three top-level tests in the Verilator build
-make coverage            # line and branch coverage of those three tests (needs lcov)
+make lint test elab      # lint and formatting, every unit and top-level test, the design-read check
+make mutants             # the 30 deliberate test bugs against their tests
+make formal              # the proofs at small sizes
+make coverage            # line, branch and cover-point coverage of the whole top-level suite
 ```
 
-CI (`.ci/run`) installs the Python packages in `dv/requirements.txt`, then runs
-`make lint test elab` and `make mutants`. The test suite is described in
-`dv/README.rst` and the test plan in `doc/test_plan.rst`.
+CI (`.ci/run`) installs lcov and the Python packages in `dv/requirements.txt`,
+then runs these four commands. The test suite is described in `dv/README.rst`.
 
-The tools and their versions are listed in `tools/README.rst`.
+Outside CI:
+
+```
+make model               # the Murphi models of the read stream and the append hazard
+make synth               # the whole design through synthesis at the slow corner
+make pnr                 # each unit through layout at both corners
+make eqcheck             # each unit's synthesized netlist against its RTL
+make eqcheck-routed      # each unit's routed netlist against its RTL
+make gls-smoke gls-reset # the synthesized netlist in simulation, and leaving reset from X
+make power               # report_power of the standard job's windows
+```
+
+The tools, their versions and which one runs each step are listed in
+`tools/README.rst`; constraints and results of synthesis, layout,
+equivalence and power are in `syn/README.rst`.
 
 ## Results
 
-Standard job: 8,192 pages, k = 256, four heads, 300-cycle memory, no
-backpressure, measured by the testbench's own monitors (`make top-standard`).
+### Standard job
+
+8,192 pages, k = 256, four heads, 300-cycle memory, no backpressure, measured
+by the testbench's own monitors (`make top-standard`).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Doorbell to completion record | at most 115,000 cycles | 102,323 cycles |
+| Doorbell to completion record | at most 115,000 cycles | 102,330 cycles |
 | Cycles with a read beat, pass 1 | at least 90% | 99.60% |
 | Cycles with a read beat, pass 2 | at least 85% | 98.30% |
 | Bytes read over summaries, selected pages and block table | within 1% | 0.228% over |
@@ -90,78 +105,131 @@ backpressure, measured by the testbench's own monitors (`make top-standard`).
 Other figures, which have no target: consecutive appends to different pages
 are 334 cycles apart at 300-cycle read latency (`make top-append-spacing`); the
 selector's last page leaves 370 cycles after the last score for k = 256
-(`make test-topk`); a page's probabilities are ready 39 cycles after its last
+(`make test-topk`); a page's probabilities are ready 41 cycles after its last
 logit against a budget of 64 (`make test-softmax`).
+
+### Verification
+
+| Check | Make target | Result |
+|---|---|---|
+| Unit and top-level tests, directed and constrained random | `make test` | all pass |
+| Deliberate test bugs | `make mutants` | 30 of 30 killed |
+| Proofs (seven unbounded, two bounded, two covers) | `make formal` | 10 of 10 |
+| Lines, all units | `make coverage` | 99.4% (2,501 of 2,517) |
+| Branches, all units | `make coverage` | 98.5% (2,264 of 2,298) |
+| Cover-point bins at their goals | `make coverage`, `make test` | 126 of 126 |
+
+Every unit is above 90% of its lines and branches; the lowest is the multiply
+array's branches at 95.0%. Two default arms of state machines are excluded,
+each with its reason in `dv/coverage/exclusions.txt`.
+
+### Implementation
+
+Synthesis (`make synth`) builds the whole design at the slow corner, and the
+target fails on a negative slack in the path report at 2,500 ps with 50 ps of
+clock uncertainty.
+
+| Figure | Result |
+|---|---|
+| Cells | 970,322 |
+| Registers | 191,890 |
+| Area | 147,618 um² with 4 × fakeram7_256x256 and 2 × fakeram7_128x64 |
+| Worst slack of the path report | +9.1 ps, in the multiply array's pass-1 reduction tree |
+
+Layout (`make pnr`) runs the units one at a time at the slow (WC) and fast
+(BC) corners at 2,500 ps. Slacks are in picoseconds after routing and
+extraction.
+
+| Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC |
+|---|---|---|---|---|---|---|---|
+| Front end | full | 17,533 | +511.4 | +44.9 | +604.0 | +18.9 | 0 |
+| Page walker | full | 64,479 | +577.9 | +38.8 | +852.8 | +16.0 | 0 |
+| AXI engine | full | 68,233 | +763.6 | +27.0 | +863.0 | +10.6 | 0 |
+| Top-k selector | full | 34,817 | +440.2 | +41.2 | +869.7 | +18.1 | 0 |
+| Softmax unit | full | 75,133 | +429.1 | +55.7 | +831.6 | +18.6 | 0 |
+| Output unit | full | 306,823 | +508.5 | +14.8 | +846.0 | +10.7 | 0 |
+| Multiply array | 2 of 4 heads | 261,012 | +673.8 | +18.9 | +828.3 | +13.6 | 0 |
+
+Every net of every unit is routed. The multiply array is laid out with two of
+its four heads of lanes (the parameter `BUILT_HEADS`), because at full size
+the router needed more memory than the build machine has. These runs took unit
+netlists synthesized before the synthesis settings of `make synth` were
+added, and have not been repeated with them.
+
+The equivalence checker proves every unit's synthesized netlist equal to its
+RTL (`make eqcheck`), and the routed netlists of the front end, walker, AXI
+engine and top-k selector (`make eqcheck-routed`). The softmax and output
+units' routed netlists were proved for their layouts before the last
+arithmetic-cell changes, and their current layouts have not been proved. The
+synthesized netlist of the whole design runs the smoke job in simulation with the same result as
+the RTL (`make gls-smoke`), and started from unknown state it leaves reset
+with every control output known (`make gls-reset`).
 
 ### Power
 
-`make power` runs static timing's `report_power` (OpenSTA) on the synthesized
-netlist with the slow-corner libraries and the constraints of `make synth`.
-Its activity comes from three VCDs of the standard job in RTL simulation, one
-static timing run each (about 40 minutes and 5 GB a run):
+`make power` runs OpenSTA's `report_power` at the slow corner on each unit's
+module of the `make synth` netlist, with every register and port annotated
+from three windows of the standard job in RTL simulation (1,000 cycles in
+pass 1, 1,000 in pass 2, and 32 idle cycles after the completion interrupt,
+with every unit clock stopped). The job average weights the windows by the
+job's measured cycles: 66,268 in pass 1, 34,199 in pass 2, and the other 1,863
+at idle power. Clock tree and wires are not in these figures. Figures in mW:
 
-| VCD | Cycles | Pins annotated | Pins propagated |
-|---|---|---|---|
-| Whole run, top-level ports and nets | 0 to 102,752 | 1,339 | 3,840,218 |
-| Pass-1 window, every signal | 30,000 to 31,999 | 158,442 | 3,683,115 |
-| Pass-2 window, every signal | 85,000 to 86,999 | 158,442 | 3,683,115 |
+| Unit | Pass 1 | Pass 2 | Idle | Job average |
+|---|---|---|---|---|
+| Multiply array | not finished | not finished | not finished | — |
+| Output unit | 18.85 | 35.05 | not run | — |
+| Softmax unit | 5.78 | 7.37 | 0.128 | 6.21 |
+| AXI engine | 11.49 | 11.44 | 0.617 | 11.27 |
+| Page walker | 5.17 | 5.10 | 0.107 | 5.05 |
+| Top-k selector | 5.25 | 5.27 | 0.320 | 5.17 |
+| Front end | 1.39 | 1.40 | 1.39 | 1.39 |
 
-Only leaf pins and top-level ports take an annotation, and the netlist's
-register outputs are unnamed nets. In the whole-run file the 1,339 port bits
-are therefore the only annotations, and the activity of every register and
-gate is propagated from them by the tool, which is a rough estimate. For the
-windows, a script in `tools/` renames each register bit of the RTL dump to the
-output pin of the register cell that carries its name. It finds 157,103 of the
-163,014 registers. The other 5,911 are bits of unpacked arrays that the dump
-does not hold (the heap levels' entries and two softmax queues), and they are
-propagated like the gates.
-
-| Group (mW) | Whole run, ports only | Pass-1 window | Pass-2 window |
-|---|---|---|---|
-| Sequential | 3.334 | 10.525 | not finished |
-| Combinational | 1.237 | 41.708 | not finished |
-| Clock | 0.274 | 0.274 | not finished |
-| Macro | 1.146 | 1.189 | not finished |
-| Total | 5.988 | 53.682 | not finished |
-| of which leakage | 2.343 | 2.358 | not finished |
-
-The whole-run figure is well below what the job draws. Its propagated
-activity inside the units is close to zero (the multiply array shows no
-switching power at all), so it rests mostly on leakage and on the clock pins
-of the flops, and it should not be quoted as the job's power. In the pass-1
-window the multiply array draws 47.8 mW of the 53.7 mW. The pass-2 window's
-report has not been produced yet, so there is no figure for it and no
-job-average figure weighted by the two passes.
-
-The figures leave out the clock tree and wires, which do not exist before
-layout (the clocks are ideal and loads are pin capacitance only), and the
-leakage and clock power between jobs. The unit clocks are the outputs of the
-clock-gate cells, so the gated clocks are counted from the latched enables.
-The SRAM macros' outputs have no function in their libraries and take the
-tool's default activity (a tenth of the clock rate). Slow-corner libraries
-give more delay and less leakage than typical ones.
+There is no total for the whole engine yet (see the known issues);
+`syn/README.rst` has the method and what each figure annotates.
 
 ## Known issues
 
-- Timing at 400 MHz is not closed in the synthesis path report. `make synth`
-  passes its gate, the tool's estimated slack after layout (+2.5 ps), but the
-  path report of the mapped netlist, before buffering and sizing, shows
-  −340 ps in a lane multiplier's rounding stage and negative slack in the
-  walker, top-k, softmax and output units too (best whole-design figure over
-  two rounds of RTL fixes: −262 ps). `syn/README.rst` has the paths.
-- Layout (`make pnr`), the equivalence check of a netlist against the RTL and
-  a simulation of the synthesized netlist have not been run. The whole design
-  is about 890,000 cells after synthesis, and the multiply array and output
-  unit are each over 40,000 cells alone, so layout must run at reduced sizes.
-- The power report covers the pass-1 window and the whole run at the ports
-  only; the pass-2 window and a job average have not been produced (see
-  Power above).
-- Line and branch coverage (`make coverage`, three tests only) is 97.1% of
-  lines and 92.3% of branches, with the top-k selector (80.5%) and the front
-  end (89.6%) under 90% of branches; no exclusion has been written and the
-  test plan's cover points are not yet counted against a goal. Coverage is not
-  run in CI.
-- No formal proofs (SymbiYosys) have been written yet.
+- The timing margin is thin. `make synth` passes with +9.1 ps in the
+  multiply array's pass-1 reduction tree, so a small change there can fail
+  the gate. Synthesis builds the paths between registers for 85% of the
+  period to reach this, while the constraints keep 2,500 ps; with the tool's
+  default settings the path report of an earlier build was −306 ps.
+- The multiply array is laid out at two of its four heads, not at full size.
+  Its routed netlist, and the current routed netlists of the softmax and
+  output units, have not been proved equal to their RTL. Layout and the
+  equivalence proofs ran on unit netlists synthesized before the synthesis
+  settings of `make synth`, and have not been repeated with them.
+- The units have not been assembled into one layout, so the paths between
+  units are covered only by the port budgets of the constraints. No DRC or
+  LVS deck has been run on the GDS beyond the router's own checks.
+- There is no equivalence proof of the top level (the reset synchronizer,
+  the unit clock gates and the wiring between units), because synthesis
+  reshapes the ports of the kept units.
+- The gate-level runs are functional only (no cell delays) and cover the
+  smoke job and the reset bench. The bound checkers are left out of netlist
+  runs, because their targets' internal signals are gone.
+- The power figure of the standard job is incomplete, so `make power` fails.
+  One `report_power` on the multiply array (465,000 cells, about half the
+  design) did not finish within 17 minutes, and the output unit's idle window
+  has not been run, so there is no total and no job average for the engine.
+- Two proofs are bounded. The reorder buffer is proved for 16 cycles at 2
+  slots (an unbounded run at 4 slots gave no answer in 9 minutes), and the
+  heap for 20 cycles over its first three levels only, because the top-k
+  package fixes the heap at 256 entries. The simulation's heap-order
+  assertion reads only the flop levels, not the SRAM level and the leaf.
+  The front end's dispatch order is checked in simulation only.
+- The multiply array has 31% more registers and the output unit 16% more than
+  before the timing work, from the lane multiplier's extra stages and the
+  adders' round stage, which costs power.
+- Under Verilator a `dist` bucket is drawn before the other constraints are
+  solved, so many random draws fail there and are drawn again, and the random
+  tests draw other values for the same seed than in the simulator.
+- The top-k unit testbench hangs under Verilator in its back-to-back score
+  mode. It runs in the simulator only, and coverage does not use it.
+- The read-error tests compare `ERR_INFO.JOB` only in the random-mix tests;
+  completion-write and descriptor-read errors, which halt the engine, are
+  covered by directed tests and are not drawn at random.
 - The heap takes an operation every four cycles, not every two as planned,
   because its largest level sits in a one-port SRAM macro that needs two reads
   and a write per operation. Scores arrive at most one per eight cycles, so
@@ -173,8 +241,3 @@ give more delay and less leakage than typical ones.
 - After a failed attend, the next job's products wait in the output unit until
   the failed job's running sums have arrived and been dropped, so error
   recovery costs a few cycles more than a clean job boundary.
-- `ERR_INFO.JOB` reads 0 for write errors, because write requests carry no
-  job tag.
-- The shared FIFO cell (`shr_fifo`) has its own test but no unit uses it;
-  each unit keeps a queue shaped to its own handshake.
-
