@@ -115,7 +115,7 @@ logit against a budget of 64 (`make test-softmax`).
 | Unit and top-level tests, directed and constrained random | `make test` | all pass |
 | Deliberate test bugs | `make mutants` | 30 of 30 killed |
 | Proofs (seven unbounded, two bounded, two covers) | `make formal` | 10 of 10 |
-| Lines, all units | `make coverage` | 99.4% (2,501 of 2,517) |
+| Lines, all units | `make coverage` | 99.4% (2,503 of 2,519) |
 | Branches, all units | `make coverage` | 98.5% (2,264 of 2,298) |
 | Cover-point bins at their goals | `make coverage`, `make test` | 126 of 126 |
 
