@@ -88,7 +88,9 @@ Queues
 ~~~~~~
 
 The three queue harnesses number every push and every pop and track one
-entry, chosen freely, from its push to its pop. They prove that:
+entry, chosen freely, from its push to its pop. The numbering and the tracked
+entry come from one module, ``shr_queue_tracker``, that all three use. They
+prove that:
 
 * the occupancy equals pushes minus pops and never passes the depth;
 * the head is valid exactly when the queue holds an entry;

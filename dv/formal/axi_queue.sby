@@ -6,9 +6,10 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top shr_axi_queue_formal shr_axi_queue.sv shr_axi_queue_formal.sv
+read_slang -D FORMAL --top shr_axi_queue_formal shr_axi_queue.sv shr_queue_tracker.sv shr_axi_queue_formal.sv
 prep -top shr_axi_queue_formal
 
 [files]
 rtl/axi/shr_axi_queue.sv
+dv/formal/shr_queue_tracker.sv
 dv/formal/shr_axi_queue_formal.sv

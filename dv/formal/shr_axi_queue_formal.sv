@@ -63,25 +63,21 @@ module shr_axi_queue_formal #(
   logic [     WIDTH-1:0] track_data;
   logic [     LANES-1:0] track_lane;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_index <= '0;
-      pop_index  <= '0;
-      track_held <= 1'b0;
-    end else begin
-      if (push) push_index <= push_index + 1'b1;
-      if (pop) pop_index <= pop_index + 1'b1;
-      if (push && push_index == track_index) track_held <= 1'b1;
-      else if (pop && pop_index == track_index) track_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push && push_index == track_index) begin
-      track_data <= push_data;
-      track_lane <= push_lane;
-    end
-  end
+  shr_queue_tracker #(
+      .WIDTH     (LANES + WIDTH),
+      .INDEX_BITS(INDEX_BITS)
+  ) u_tracker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (push),
+      .push_data  ({push_lane, push_data}),
+      .pop        (pop),
+      .track_index(track_index),
+      .push_index (push_index),
+      .pop_index  (pop_index),
+      .track_held (track_held),
+      .track_data ({track_lane, track_data})
+  );
 
   // PROPERTIES
   localparam int unsigned BUFFER = DEPTH - 1;
