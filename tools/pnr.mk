@@ -35,9 +35,10 @@ $(BUILD)/synth/pnr_%/parameters.txt: FORCE
 $(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_INPUTS) $(BUILD)/synth/pnr_%/parameters.txt
 	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/pnr_$*,1,,$(PNR_PARAMETERS_$*))
 
-# The unit netlist is built here with PNR_CORES threads.
+# A full-size unit takes the netlist of synth-units, built with the settings
+# of make synth (libraries, cells not to use, SYNTH_FIGURES). The thread count
+# does not change the netlist.
 .SECONDEXPANSION:
-$(BUILD)/pnr/%/flow.done: SYNTH_THREADS = $(PNR_CORES)
 $(BUILD)/pnr/%/flow.done: $$(call pnr_synth_dir,$$*)/summary.txt $(PNR_INPUTS)
 	@command -v laypnr >/dev/null || { echo "missing tool: the router (laypnr)" >&2; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
