@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+rtl/kvq/shr_kvq_pkg.sv
+rtl/kvq/shr_kvq_frontend.sv
+rtl/kvq/shr_kvq_reader.sv
+rtl/kvq/shr_kvq_buffer.sv
+rtl/kvq/shr_kvq_quant.sv
+rtl/kvq/shr_kvq_writer.sv
+rtl/kvq/shr_kvq.sv
