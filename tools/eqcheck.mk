@@ -12,23 +12,31 @@ EQ_THREADS ?= 4
 EQ_WALL_S ?= 3600
 EQ_RSS_GB ?= 6
 EQ_MACRO_LIBS := $(filter %fakeram7_256x256.lib %fakeram7_128x64.lib,$(SYNTH_LIBS))
-EQ_SYNTH_INPUTS := $(SYNTH_INPUTS) tools/eqcheck_synth.tcl
+EQ_SYNTH_INPUTS := $(SYNTH_TOOL_INPUTS) tools/eqcheck_synth.tcl
 
 # Routed netlists of the layout flow, one folder a unit.
 EQ_ROUTED_DIR ?= $(BUILD)/pnr
 EQ_ROUTED_NETLIST = $(firstword $(wildcard $(EQ_ROUTED_DIR)/$(1)/results/asap7/*/base/6_final.v))
 
+# A unit laid out at a reduced size is proved in a folder of its own,
+# pnr_<unit>, with the top parameters of its layout on both sides.
+eq_unit = $(patsubst pnr_%,%,$(1))
+eq_parameters = $(if $(filter pnr_%,$(1)),$(PNR_PARAMETERS_$(call eq_unit,$(1))))
+eq_parameter_file = $(if $(filter pnr_%,$(1)),$(BUILD)/synth/$(1)/parameters.txt)
+eq_routed_folder = $(if $(PNR_PARAMETERS_$(1)),pnr_$(1),$(1))
+
 # Fill, tap and decap cells have no logic; the layout adds them.
 EQ_PHYSICAL_CELLS := FILLER* TAPCELL* DECAP*
 
-# eq_job: unit, netlist path and stages folder inside the unit folder, extra lines
+# eq_job: unit, netlist path and stages folder inside the unit folder, extra
+# lines, and the file of black-box ports that both sides read, if any
 define eq_job
 	@printf '%s\n' \
 	  "input_paths:" \
-	  "  - 'ref/ref.v'" \
-	  "  - '$(2)'" \
-	  "verilog_design1_top: 'shr_$(1)'" \
-	  "verilog_design2_top: 'shr_$(1)'" \
+	  "  - $(if $(5),['ref/ref.v'$(comma) '$(5)'],'ref/ref.v')" \
+	  "  - $(if $(5),['$(2)'$(comma) '$(5)'],'$(2)')" \
+	  "verilog_design1_top: 'shr_$(call eq_unit,$(1))'" \
+	  "verilog_design2_top: 'shr_$(call eq_unit,$(1))'" \
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(abspath $(lib))'))]" \
 	  "mode: replace" \
 	  "golden_x: free" \
@@ -42,15 +50,15 @@ define eq_job
 endef
 comma := ,
 
-# eq_run: unit folder, job name. Only exit 0 with a passing report is a
-# proof: 1 is a difference, 2 an open proof and 3 to 5 a refused input or a
-# tool that could not run.
+# eq_run: unit folder, job name, and the netlist's folder where it is not the
+# job name. Only exit 0 with a passing report is a proof: 1 is a difference, 2
+# an open proof and 3 to 5 a refused input or a tool that could not run.
 define eq_run
 	@rm -f $(1)/$(2).pass $(1)/$(2).json $(1)/$(2).eq.log $(1)/$(2).summary
 	cd $(1) && { $(EQ) --config $(2).yaml > $(2).out 2>&1; echo $$? > $(2).rc; }
 	@grep -h "Verdict:" $(1)/$(2).out || echo "no verdict in $(1)/$(2).out"
 	@test "$$(cat $(1)/$(2).rc)" = 0 || { tail -20 $(1)/$(2).out; echo "equivalence not proved: $(1) $(2), exit $$(cat $(1)/$(2).rc)"; exit 1; }
-	@python3 -c "$$EQ_SUMMARY" $(1)/$(2).json $(notdir $(1)) $(2) $(1)/$(2)/netlist.v > $(1)/$(2).summary || exit 1
+	@python3 -c "$$EQ_SUMMARY" $(1)/$(2).json $(notdir $(1)) $(2) $(1)/$(or $(3),$(2))/netlist.v > $(1)/$(2).summary || exit 1
 	@cat $(1)/$(2).summary
 	@touch $(1)/$(2).pass
 endef
@@ -72,7 +80,7 @@ print("%s %s cells %d wall_s %.0f rss_mb %d outputs %d macro_pins %d registers %
 endef
 export EQ_SUMMARY := $(EQ_SUMMARY_SCRIPT)
 
-.PHONY: eqcheck eqcheck-routed eqcheck-summary
+.PHONY: eqcheck eqcheck-routed eqcheck-top eqcheck-summary
 .PRECIOUS: $(EQ_DIR)/%/synth.pass $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v
 
 eqcheck: $(addprefix eqcheck-unit-,$(EQ_UNITS))
@@ -85,22 +93,26 @@ eqcheck-summary:
 	@cat $(wildcard $(EQ_DIR)/*/*.summary) /dev/null
 
 # Reference: the unit's RTL as word-level cells, the macros as library cells.
-$(EQ_DIR)/%/ref/ref.v: $(EQ_SYNTH_INPUTS)
+.SECONDEXPANSION:
+$(EQ_DIR)/%/ref/ref.v: $(EQ_SYNTH_INPUTS) $$(call synth_sources,$$(call eq_unit,$$*)) $$(call eq_parameter_file,$$*)
 	@mkdir -p $(@D)
-	$(SYNTH) ref --top shr_$* $(addprefix --lib ,$(EQ_MACRO_LIBS)) --findings $(@D)/findings.txt \
-	  -o $@ -f rtl/common/common.f -f rtl/$*/$*.f > $(@D)/ref.log 2>&1 \
+	$(SYNTH) ref --top shr_$(call eq_unit,$*) $(addprefix -G ,$(call eq_parameters,$*)) \
+	  $(addprefix --lib ,$(EQ_MACRO_LIBS)) --findings $(@D)/findings.txt -o $@ \
+	  -f rtl/common/common.f -f rtl/$(call eq_unit,$*)/$(call eq_unit,$*).f > $(@D)/ref.log 2>&1 \
 	  || { tail -20 $(@D)/ref.log; exit 1; }
 	@awk '$$1 !~ /^(wire|memory|module|file|box)$$/' $(@D)/findings.txt
 
-# Netlist with its stages, built as the unit is built for layout.
-$(EQ_DIR)/%/synth/netlist.v: $(EQ_SYNTH_INPUTS)
+# Netlist with its stages, built with the settings of the unit netlist that
+# goes to layout, so that the two are the same.
+$(EQ_DIR)/%/synth/netlist.v: $(EQ_SYNTH_INPUTS) $$(call synth_sources,$$(call eq_unit,$$*)) $$(call eq_parameter_file,$$*)
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(SYNTH) --run-record $(@D)/run.json tools/eqcheck_synth.tcl top=shr_$* \
-	  files="rtl/common/common.f rtl/$*/$*.f" sdc=$(SYNTH_SDC) libs="$(SYNTH_LIBS)" \
-	  dont_use="$(SYNTH_DONT_USE)" threads=$(EQ_THREADS) unit_ports=1 \
+	$(SYNTH) --run-record $(@D)/run.json tools/eqcheck_synth.tcl top=shr_$(call eq_unit,$*) \
+	  files="rtl/common/common.f rtl/$(call eq_unit,$*)/$(call eq_unit,$*).f" sdc=$(SYNTH_SDC) \
+	  libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" figures="$(SYNTH_FIGURES)" \
+	  parameters="$(call eq_parameters,$*)" threads=$(EQ_THREADS) unit_ports=1 \
 	  out=$(@D) stages=$(@D)/stages > $(@D)/synth.log 2>&1 \
 	  || { tail -30 $(@D)/synth.log; exit 1; }
-	@mv $(@D)/shr_$*.v $@
+	@mv $(@D)/shr_$(call eq_unit,$*).v $@
 
 $(EQ_DIR)/%/synth.pass: $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v tools/eqcheck.mk
 	$(call eq_job,$*,synth/netlist.v,synth/stages,"report_json: 'synth.json'" "log_file: 'synth.eq.log'") > $(EQ_DIR)/$*/synth.yaml
@@ -109,9 +121,41 @@ $(EQ_DIR)/%/synth.pass: $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v tools/
 # The routed netlist is copied in, because the checker refuses links and
 # paths outside its folder. The stages of the unit's own synthesis guide the
 # search; nothing in them is taken as proved.
-eqcheck-routed-unit-%: $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v
+eqcheck-routed-unit-%: $(EQ_DIR)/$$(call eq_routed_folder,$$*)/ref/ref.v $(EQ_DIR)/$$(call eq_routed_folder,$$*)/synth/netlist.v
 	@test -n "$(call EQ_ROUTED_NETLIST,$*)" || { echo "no routed netlist of $* under $(EQ_ROUTED_DIR)"; exit 1; }
-	@mkdir -p $(EQ_DIR)/$*/routed
-	cp $(call EQ_ROUTED_NETLIST,$*) $(EQ_DIR)/$*/routed/netlist.v
-	$(call eq_job,$*,routed/netlist.v,synth/stages,"report_json: 'routed.json'" "log_file: 'routed.eq.log'" "ignored_cells: [$(subst $(eval) ,$(comma) ,$(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)'))]") > $(EQ_DIR)/$*/routed.yaml
-	$(call eq_run,$(EQ_DIR)/$*,routed)
+	@mkdir -p $(EQ_DIR)/$(call eq_routed_folder,$*)/routed
+	cp $(call EQ_ROUTED_NETLIST,$*) $(EQ_DIR)/$(call eq_routed_folder,$*)/routed/netlist.v
+	$(call eq_job,$(call eq_routed_folder,$*),routed/netlist.v,synth/stages,"report_json: 'routed.json'" "log_file: 'routed.eq.log'" "ignored_cells: [$(subst $(eval) ,$(comma) ,$(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)'))]") > $(EQ_DIR)/$(call eq_routed_folder,$*)/routed.yaml
+	$(call eq_run,$(EQ_DIR)/$(call eq_routed_folder,$*),routed)
+
+# TOP LEVEL
+# The top's own logic (reset synchronizer, unit clock gates, wiring) against
+# its RTL, with the seven units as black boxes on both sides, so that their
+# pins are those of the RTL. The gated clocks put the synchronizer and the
+# enable flops on clock paths, and the control rule then wants a register of
+# the reference paired with each, which free registers do not give and the
+# reference's cell names do not allow. The rule is off for this job alone, so
+# the checker does not look for pulses on the unit clocks.
+EQ_TOP_DIR := $(EQ_DIR)/top
+EQ_TOP_BOXES := $(addprefix shr_,$(EQ_UNITS))
+
+eqcheck-top: $(EQ_TOP_DIR)/top.pass
+	@:
+
+$(EQ_TOP_DIR)/ref/ref.v: $(EQ_SYNTH_INPUTS) $(SYNTH_INPUTS)
+	@mkdir -p $(@D)
+	$(SYNTH) ref --top shr_attn $(addprefix --blackbox ,$(EQ_TOP_BOXES)) --boxes-by-parameters --findings $(@D)/findings.txt \
+	  -o $@ -f $(RTL_F) > $(@D)/ref.log 2>&1 || { tail -20 $(@D)/ref.log; exit 1; }
+	@awk '$$1 !~ /^(wire|memory|module|file|box)$$/' $(@D)/findings.txt
+
+$(EQ_TOP_DIR)/synth/netlist.v: $(EQ_SYNTH_INPUTS) $(SYNTH_INPUTS)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(SYNTH) --run-record $(@D)/run.json tools/eqcheck_synth.tcl top=shr_attn files=$(RTL_F) \
+	  sdc=$(SYNTH_SDC) libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" figures="$(SYNTH_FIGURES)" \
+	  boxes="$(EQ_TOP_BOXES)" threads=$(EQ_THREADS) unit_ports=0 out=$(@D) stages=$(@D)/stages \
+	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
+	@mv $(@D)/shr_attn.v $@
+
+$(EQ_TOP_DIR)/top.pass: $(EQ_TOP_DIR)/ref/ref.v $(EQ_TOP_DIR)/synth/netlist.v tools/eqcheck.mk
+	$(call eq_job,attn,synth/netlist.v,synth/stages,"report_json: 'top.json'" "log_file: 'top.eq.log'" "control_rule: off",ref/ref.v.boxes) > $(EQ_TOP_DIR)/top.yaml
+	$(call eq_run,$(EQ_TOP_DIR),top,synth)

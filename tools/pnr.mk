@@ -32,19 +32,20 @@ $(BUILD)/synth/pnr_%/parameters.txt: FORCE
 	@mkdir -p $(@D)
 	@echo '$(PNR_PARAMETERS_$*)' | cmp -s - $@ || echo '$(PNR_PARAMETERS_$*)' > $@
 
-$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_INPUTS) $(BUILD)/synth/pnr_%/parameters.txt
+$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call synth_sources,$$*) $(BUILD)/synth/pnr_%/parameters.txt
 	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/pnr_$*,1,,$(PNR_PARAMETERS_$*))
 
 # A full-size unit takes the netlist of synth-units, built with the settings
 # of make synth (libraries, cells not to use, SYNTH_FIGURES). The thread count
-# does not change the netlist.
+# does not change the netlist. The flow runs its steps one after another: under
+# make -j its rules for the files that one step writes together race.
 .SECONDEXPANSION:
 $(BUILD)/pnr/%/flow.done: $$(call pnr_synth_dir,$$*)/summary.txt $(PNR_INPUTS)
 	@command -v laypnr >/dev/null || { echo "missing tool: the router (laypnr)" >&2; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	rm -rf $(BUILD)/pnr/$*
 	mkdir -p $(BUILD)/pnr/$*
-	$(MAKE) -f $(FLOW_HOME)/Makefile finish \
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile finish \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$*) \
 	  FLOW_VARIANT=base \

@@ -16,12 +16,16 @@ SYNTH_THREADS ?= 4
 # that the path report of the netlist can be the gate.
 SYNTH_FIGURES ?= derate 0.15 pin_trees 4 hand_over 0
 SYNTH_SDC := syn/shr_attn.sdc
-SYNTH_INPUTS := $(RTL_F) $(wildcard rtl/*/*.f rtl/*/*.sv) $(SYNTH_SDC) tools/synth.tcl tools/synth_inputs.tcl \
-  tools/synth.mk
+SYNTH_TOOL_INPUTS := $(SYNTH_SDC) tools/synth.tcl tools/synth_inputs.tcl tools/synth.mk
+
+# Sources of the shared cells and of the named folders of rtl/, so that a run
+# waits only for the RTL that it reads.
+synth_sources = $(wildcard rtl/common/*.f rtl/common/*.sv $(foreach folder,$(1),rtl/$(folder)/*.f rtl/$(folder)/*.sv))
 
 SYNTH_UNITS := frontend walker axi mul_array topk softmax output
 SYNTH_GROUPS := $(addprefix u_,$(SYNTH_UNITS))
 SYNTH_CELLS := fp32_add fp32_mul lane_mul fifo
+SYNTH_INPUTS := $(RTL_F) $(call synth_sources,top $(SYNTH_UNITS)) $(SYNTH_TOOL_INPUTS)
 
 # synth_run: top, file lists, result folder, unit_ports, units kept whole,
 # parameters of the top as name=value
@@ -77,8 +81,9 @@ synth-unit-%: $(BUILD)/synth/unit_%/summary.txt
 synth-cell-%: $(BUILD)/synth/cell_%/summary.txt
 	$(call synth_gate,$(BUILD)/synth/cell_$*,)
 
-$(BUILD)/synth/unit_%/summary.txt: $(SYNTH_INPUTS)
+.SECONDEXPANSION:
+$(BUILD)/synth/unit_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call synth_sources,$$*)
 	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/unit_$*,1,)
 
-$(BUILD)/synth/cell_%/summary.txt: $(SYNTH_INPUTS)
+$(BUILD)/synth/cell_%/summary.txt: $(SYNTH_TOOL_INPUTS) $(call synth_sources,)
 	$(call synth_run,shr_$*,rtl/common/common.f,$(BUILD)/synth/cell_$*,1,)
