@@ -324,7 +324,9 @@ module shr_attn
       .mul_output_product      (mul_output_product)
   );
 
-  shr_topk u_topk (
+  shr_topk #(
+      .HEAP_SIZE(256)
+  ) u_topk (
       .clk                   (unit_clk[UNIT_TOPK]),
       .rst_n                 (rst_sync_n),
       .fe_all_job_params     (fe_all_job_params),

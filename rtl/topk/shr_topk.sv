@@ -2,7 +2,9 @@
 module shr_topk
   import shr_pkg::*;
   import shr_topk_pkg::*;
-(
+#(
+    parameter int unsigned HEAP_SIZE = HEAP_SIZE_MAX  // k must not exceed it
+) (
     input logic                   clk,
     input logic                   rst_n,
     input job_params_t [JOBS-1:0] fe_all_job_params,
@@ -29,6 +31,17 @@ module shr_topk
   } state_e;
 
   localparam int unsigned SPACING_W = $clog2(OP_SPACING);
+  localparam int unsigned LEAF_LEVEL = $clog2(HEAP_SIZE);
+
+  if (HEAP_SIZE < HEAP_SIZE_MIN || HEAP_SIZE > HEAP_SIZE_MAX || 2 ** LEAF_LEVEL != HEAP_SIZE)
+  begin : g_bad_size
+    $error(
+        "shr_topk takes a heap size that is a power of two from %0d to %0d, not %0d",
+        HEAP_SIZE_MIN,
+        HEAP_SIZE_MAX,
+        HEAP_SIZE
+    );
+  end
 
   state_e state;
   state_e state_next;
@@ -79,7 +92,7 @@ module shr_topk
 
   always_comb begin
     target_level = '0;
-    for (int level = 0; level < LEVELS; level++) begin
+    for (int level = 0; level <= LEAF_LEVEL; level++) begin
       if (size[level]) target_level = LEVEL_W'(level);
     end
   end
@@ -89,7 +102,7 @@ module shr_topk
     enter_op.node = node_t'(1);
     enter_op.size = size;
     enter_op.target_level = target_level;
-    enter_op.path = size << (LEAF_LEVEL - 32'(target_level));
+    enter_op.path = size << (NODE_W - 1 - 32'(target_level));
     enter_op.item = item;
   end
 
@@ -101,7 +114,9 @@ module shr_topk
   logic record_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  shr_topk_heap u_heap (
+  shr_topk_heap #(
+      .HEAP_SIZE(HEAP_SIZE)
+  ) u_heap (
       .clk         (clk),
       .rst_n       (rst_n),
       .enter_valid (op_enter),

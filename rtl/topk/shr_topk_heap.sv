@@ -2,7 +2,9 @@
 module shr_topk_heap
   import shr_pkg::*;
   import shr_topk_pkg::*;
-(
+#(
+    parameter int unsigned HEAP_SIZE = HEAP_SIZE_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,7 +16,8 @@ module shr_topk_heap
     output logic   ram_conflict
 );
 
-  localparam int unsigned STAGES = FLOP_LEVELS - 1;  // levels 0 to 5; the tail holds the rest
+  // The tail holds the last flop level, the RAM level and the leaf.
+  localparam int unsigned STAGES = $clog2(HEAP_SIZE) - 2;
 
   logic                       level0_valid;
   heap_op_t                   level0_op;
@@ -42,7 +45,7 @@ module shr_topk_heap
     if (enter_valid) level0_op <= enter_op;
   end
 
-  // LEVELS 0 TO 5
+  // LEVELS IN FRONT OF THE TAIL
   for (genvar level = 0; level < STAGES; level++) begin : g_level
     logic op_valid;
     heap_op_t op;
@@ -79,8 +82,10 @@ module shr_topk_heap
     );
   end
 
-  // LEVELS 6 TO 8
-  shr_topk_tail u_tail (
+  // LAST THREE LEVELS
+  shr_topk_tail #(
+      .HEAP_SIZE(HEAP_SIZE)
+  ) u_tail (
       .clk         (clk),
       .rst_n       (rst_n),
       .op_valid    (next_valid[STAGES-1]),

@@ -4,19 +4,16 @@ package shr_topk_pkg;
   import shr_fp_pkg::*;
 
   // HEAP SHAPE
-  // Levels 0 to 7 hold positions 1 to 255; level 8 holds position 256 only.
-  localparam int unsigned LEVELS = 9;
-  localparam int unsigned FLOP_LEVELS = 7;  // levels 0 to 6 in flops
-  localparam int unsigned RAM_LEVEL = 7;
-  localparam int unsigned LEAF_LEVEL = 8;
+  // The heap size is a parameter of the selector, a power of two from 8 to HEAP_SIZE_MAX.
+  // Positions are numbered for the largest heap, so node_t serves every size.
+  localparam int unsigned HEAP_SIZE_MAX = 256;
+  localparam int unsigned HEAP_SIZE_MIN = 8;
   localparam int unsigned NODE_W = 9;  // heap positions 1 to 256
   localparam int unsigned LEVEL_W = 4;
   localparam int unsigned RANK_W = 32;
   localparam int unsigned ENTRY_W = RANK_W + PAGE_W;
-  localparam int unsigned RAM_WORDS = 128;
-  localparam int unsigned RAM_ADDR_W = 7;
 
-  // Gap between operations: level 7 takes two reads and one write through one port.
+  // Gap between operations: the RAM level takes two reads and one write through one port.
   localparam int unsigned OP_SPACING = 4;
 
   // BITMAP
@@ -36,7 +33,8 @@ package shr_topk_pkg;
 
   // One operation walking down the heap.
   // node is the position this level works on. For an insert, size is the target position,
-  // target_level its level and path the target left-aligned, so bit 7 - L steers level L.
+  // target_level its level and path the target left-aligned to bit NODE_W - 1, so that bit
+  // NODE_W - 2 - L steers level L whatever the heap size.
   typedef struct packed {
     logic replace;
     node_t node;

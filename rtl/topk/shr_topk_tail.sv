@@ -1,8 +1,10 @@
-// Heap levels 6 to 8: level 6 in flops, level 7 in a one-port RAM, the single leaf in flops.
+// Last three heap levels: one in flops, one in a one-port RAM and the single leaf in flops.
 module shr_topk_tail
   import shr_pkg::*;
   import shr_topk_pkg::*;
-(
+#(
+    parameter int unsigned HEAP_SIZE = HEAP_SIZE_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,8 +18,16 @@ module shr_topk_tail
     output logic ram_conflict
 );
 
-  // LEVEL 7 RAM READS
-  // Two reads fetch the sibling pair a level-6 step compares, since a RAM word holds one entry.
+  // The flop level, RAM level and leaf of the 256-entry heap are levels 6, 7 and 8, and the
+  // names below follow them.
+  localparam int unsigned LEAF_LEVEL = $clog2(HEAP_SIZE);
+  localparam int unsigned FLOP_LEVEL = LEAF_LEVEL - 2;
+  localparam int unsigned RAM_LEVEL = LEAF_LEVEL - 1;
+  localparam int unsigned RAM_WORDS = HEAP_SIZE / 2;
+  localparam int unsigned RAM_ADDR_W = LEAF_LEVEL - 1;
+
+  // RAM LEVEL READS
+  // Two reads fetch the sibling pair a flop-level step compares, since a RAM word holds one entry.
   logic fetch_valid;
   heap_op_t fetch_op;
   logic step_valid;
@@ -56,26 +66,28 @@ module shr_topk_tail
     if (step_valid) child1 <= ram_read_entry;
   end
 
-  // LEVEL 6
+  // LAST FLOP LEVEL
   logic level7_valid;
-  // Only node 128 leads on, always to its left child, so the path is not read here.
+  // Only the first node of the RAM level leads on, always to its left child, so the path is not
+  // read here.
   /* verilator lint_off UNUSEDSIGNAL */
   heap_op_t level7_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Level 6 fetches its children through the RAM reads above, not by node.
+  // The flop level fetches its children through the RAM reads above, not by node.
   /* verilator lint_off UNUSEDSIGNAL */
   node_t level6_child_node;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Level 6 writes in its own step: at a spacing of four, level 5 reads it in the next cycle.
+  // The flop level writes in its own step: at a spacing of four, the level above reads it in the
+  // next cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   logic level6_write_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   shr_topk_level #(
-      .LEVEL       (6),
+      .LEVEL       (FLOP_LEVEL),
       .DEFER_WRITE (1'b0),
       .EARLY_CHILD0(1'b1)
-  ) u_level6 (
+  ) u_level (
       .clk          (clk),
       .rst_n        (rst_n),
       .op_valid     (step_valid),
@@ -90,8 +102,8 @@ module shr_topk_tail
       .write_busy   (level6_write_busy)
   );
 
-  // LEVEL 7 STEP
-  // Only node 128 has a child, the leaf at position 256.
+  // RAM LEVEL STEP
+  // Only the first node of the level has a child, the leaf at position HEAP_SIZE.
   entry_t level7_own;
   entry_t leaf;
   logic   has_leaf;
@@ -129,7 +141,7 @@ module shr_topk_tail
     end
   end
 
-  // LEVEL 7 RAM PORT
+  // RAM LEVEL PORT
   always_comb begin
     ram_address = pair_base;
     if (ram_write) ram_address = level7_op.node[RAM_ADDR_W-1:0];
@@ -141,7 +153,7 @@ module shr_topk_tail
   shr_ram_1p #(
       .WORDS(RAM_WORDS),
       .WIDTH(ENTRY_W)
-  ) u_level7_ram (
+  ) u_ram (
       .clk  (clk),
       .ce   (ram_write || ram_read0 || ram_read1),
       .we   (ram_write),
@@ -151,7 +163,7 @@ module shr_topk_tail
   );
 
   // LEAF
-  // The leaf has no children, so the level-7 step writes it directly.
+  // The leaf has no children, so the RAM level's step writes it directly.
   always_ff @(posedge clk) begin
     if (level7_valid && level7_walk) leaf <= level7_carry;
   end
