@@ -1,35 +1,38 @@
-// Assertions on the top-k selector's handshakes, heap size, bitmap records and scan order.
+// Assertions on the top-k selector's handshakes, heap contents, bitmap records and scan order.
 module shr_topk_checker
   import shr_pkg::*;
   import shr_topk_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-    input logic                mul_topk_score_valid,
-    input logic                topk_mul_score_ready,
-    input score_t              mul_topk_score,
-    input logic                topk_walker_scan_valid,
-    input logic                walker_topk_scan_ready,
-    input scan_t               topk_walker_scan,
-    input node_t               count,
-    input logic   [TOPK_W-1:0] topk,
-    input logic                op_enter,
-    input logic                record_busy,
-    input logic                record_done,
-    input logic                heap_ram_conflict,
-    input logic                score_in,
-    input logic                opening,
-    input logic                do_replace,
-    input entry_t              item,
-    input entry_t              root,
-    input logic                heap_busy,
-    input entry_t              level0_entries        [ 1],
-    input entry_t              level1_entries        [ 2],
-    input entry_t              level2_entries        [ 4],
-    input entry_t              level3_entries        [ 8],
-    input entry_t              level4_entries        [16],
-    input entry_t              level5_entries        [32],
-    input entry_t              level6_entries        [64]
+#(
+    parameter  int unsigned HEAP_SIZE  = HEAP_SIZE_MAX,
+    localparam int unsigned LEAF_LEVEL = $clog2(HEAP_SIZE),
+    localparam int unsigned RAM_ADDR_W = LEAF_LEVEL - 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    mul_topk_score_valid,
+    input logic                    topk_mul_score_ready,
+    input score_t                  mul_topk_score,
+    input logic                    topk_walker_scan_valid,
+    input logic                    walker_topk_scan_ready,
+    input scan_t                   topk_walker_scan,
+    input node_t                   count,
+    input logic   [    TOPK_W-1:0] topk,
+    input logic                    op_enter,
+    input logic                    record_busy,
+    input logic                    record_done,
+    input logic                    heap_ram_conflict,
+    input logic                    score_in,
+    input logic                    opening,
+    input logic                    do_replace,
+    input entry_t                  item,
+    input entry_t                  root,
+    input logic                    heap_busy,
+    input logic                    ram_write,
+    input logic   [RAM_ADDR_W-1:0] ram_address,
+    input entry_t                  ram_write_entry,
+    input logic                    ram_read,
+    input entry_t                  ram_read_entry,
+    input entry_t                  leaf
 );
 
   // Properties start one edge after reset, so that $past and |=> never reach
@@ -76,34 +79,77 @@ module shr_topk_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) op_enter |-> !record_busy || record_done)
   else $error("bitmap record overwritten before it finished");
 
-  level7_port :
+  ram_level_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !heap_ram_conflict)
-  else $error("two accesses to the level-7 RAM in one cycle");
+  else $error("two accesses to the RAM level in one cycle");
+
+  topk_within_heap :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) topk <= TOPK_W'(HEAP_SIZE))
+  else $error("k = %0d on a heap of %0d entries", topk, HEAP_SIZE);
+
+  // RAM LEVEL SHADOW
+  // The RAM level is copied from its write port, so the check does not depend on the RAM
+  // model behind the wrapper. A word counts once it has been written since reset.
+  localparam int unsigned RAM_WORDS = HEAP_SIZE / 2;
+
+  entry_t                  ram_shadow         [RAM_WORDS];
+  logic   [ RAM_WORDS-1:0] ram_shadow_written;
+  logic                    ram_read_q;
+  logic   [RAM_ADDR_W-1:0] ram_read_address_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_shadow_written <= '0;
+      ram_read_q <= 1'b0;
+    end else begin
+      if (ram_write) ram_shadow_written[ram_address] <= 1'b1;
+      ram_read_q <= ram_read && !ram_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_write) ram_shadow[ram_address] <= ram_write_entry;
+    if (ram_read) ram_read_address_q <= ram_address;
+  end
+
+  ram_read_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      ram_read_q && ram_shadow_written[ram_read_address_q] |->
+          ram_read_entry == ram_shadow[ram_read_address_q])
+  else $error("RAM level word %0d read back differs from its last write", ram_read_address_q);
+
+  // HEAP IMAGE
+  // Positions 1 to HEAP_SIZE: the flop levels as stored, the RAM level from the shadow and the
+  // leaf. The flop levels are reached by name from the selector, where the checker is bound.
+  entry_t [HEAP_SIZE:1] heap;
+
+  for (genvar level = 0; level < LEAF_LEVEL - 2; level++) begin : g_front_level
+    for (genvar node = 0; node < 2 ** level; node++) begin : g_node
+      assign heap[2**level+node] = u_heap.g_level[level].u_level.entries[node];
+    end
+  end
+
+  for (genvar node = 0; node < HEAP_SIZE / 4; node++) begin : g_flop_level
+    assign heap[HEAP_SIZE/4+node] = u_heap.u_tail.u_level.entries[node];
+  end
+
+  for (genvar node = 0; node < RAM_WORDS; node++) begin : g_ram_level
+    assign heap[RAM_WORDS+node] = ram_shadow[node];
+  end
+
+  assign heap[HEAP_SIZE] = leaf;
 
   // HEAP ORDER AND KEPT SET
-  // With no operation in flight, no entry of the flop levels (positions 1 to 127) ranks below its
-  // parent, so the root is the weakest entry kept there. The root also ranks above every score of
-  // the job that was dropped or evicted, so the kept set is exactly the k highest.
-  localparam int unsigned FLOP_POSITIONS = 127;
-
-  entry_t flop_heap[1:FLOP_POSITIONS];
-  logic heap_ordered;
-  logic dropped_valid;
+  // With no operation in flight, no kept entry ranks below its parent, so the root is the weakest
+  // entry kept. The root also ranks above every score of the job that was dropped or evicted.
+  logic   heap_ordered;
+  logic   dropped_valid;
   entry_t dropped_best;
 
   always_comb begin
-    flop_heap[1] = level0_entries[0];
-    for (int node = 0; node < 2; node++) flop_heap[2+node] = level1_entries[node];
-    for (int node = 0; node < 4; node++) flop_heap[4+node] = level2_entries[node];
-    for (int node = 0; node < 8; node++) flop_heap[8+node] = level3_entries[node];
-    for (int node = 0; node < 16; node++) flop_heap[16+node] = level4_entries[node];
-    for (int node = 0; node < 32; node++) flop_heap[32+node] = level5_entries[node];
-    for (int node = 0; node < 64; node++) flop_heap[64+node] = level6_entries[node];
     heap_ordered = 1'b1;
-    for (int position = 2; position <= FLOP_POSITIONS; position++) begin
-      if (node_t'(position) <= count && entry_below(
-              flop_heap[position], flop_heap[position/2]
-          )) begin
+    for (int position = 2; position <= HEAP_SIZE; position++) begin
+      if (node_t'(position) <= count && entry_below(heap[position], heap[position/2])) begin
         heap_ordered = 1'b0;
       end
     end
@@ -133,6 +179,66 @@ module shr_topk_checker
       dropped_best, root
   ))
   else $error("a dropped or evicted score ranks above the root");
+
+  // The model holds the entries that entered the heap this job less the evicted roots. Once the
+  // heap settles after an operation, positions 1 to count must hold exactly these entries, each
+  // once. The check waits for a settled heap because an operation in flight holds one entry in
+  // its pipeline. The selector clears its count when it goes idle, so no check runs there.
+  logic [MAX_PAGES-1:0] model_kept;
+  rank_t model_rank[MAX_PAGES];
+  node_t model_count;
+  logic check_due;
+  logic heap_matches_model;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_kept  <= '0;
+      model_count <= '0;
+      check_due   <= 1'b0;
+    end else begin
+      if (op_enter) begin
+        if (opening) begin
+          model_kept <= '0;
+          model_kept[item.page] <= 1'b1;
+          model_count <= node_t'(1);
+        end else begin
+          model_kept[item.page] <= 1'b1;
+          if (do_replace) model_kept[root.page] <= 1'b0;
+          else model_count <= model_count + node_t'(1);
+        end
+      end
+      if (op_enter) check_due <= 1'b1;
+      else if (!heap_busy) check_due <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_enter) model_rank[item.page] <= item.rank;
+  end
+
+  always_comb begin
+    heap_matches_model = 1'b1;
+    if (check_due && !heap_busy && !opening) begin
+      bit seen[page_t];
+      seen.delete();
+      if (count != model_count) heap_matches_model = 1'b0;
+      for (int position = 1; position <= HEAP_SIZE; position++) begin
+        if (node_t'(position) <= count) begin
+          if (!model_kept[heap[position].page] || seen.exists(
+                  heap[position].page
+              ) || model_rank[heap[position].page] != heap[position].rank) begin
+            heap_matches_model = 1'b0;
+          end
+          seen[heap[position].page] = 1'b1;
+        end
+      end
+    end
+  end
+
+  heap_kept_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      check_due && !heap_busy && !opening |-> heap_matches_model)
+  else $error("heap of %0d entries lost, duplicated or changed an entry", count);
 
   // SCAN OUTPUT
   scan_hold :
@@ -174,13 +280,14 @@ module shr_topk_checker
 
 endmodule
 
-bind shr_topk shr_topk_checker u_shr_topk_checker (
+bind shr_topk shr_topk_checker #(
+    .HEAP_SIZE(HEAP_SIZE)
+) u_shr_topk_checker (
     .*,
-    .level0_entries(u_heap.g_level[0].u_level.entries),
-    .level1_entries(u_heap.g_level[1].u_level.entries),
-    .level2_entries(u_heap.g_level[2].u_level.entries),
-    .level3_entries(u_heap.g_level[3].u_level.entries),
-    .level4_entries(u_heap.g_level[4].u_level.entries),
-    .level5_entries(u_heap.g_level[5].u_level.entries),
-    .level6_entries(u_heap.u_tail.u_level6.entries)
+    .ram_write      (u_heap.u_tail.ram_write),
+    .ram_address    (u_heap.u_tail.ram_address),
+    .ram_write_entry(u_heap.u_tail.ram_write_entry),
+    .ram_read       (u_heap.u_tail.ram_read0 || u_heap.u_tail.ram_read1),
+    .ram_read_entry (u_heap.u_tail.ram_read_entry),
+    .leaf           (u_heap.u_tail.leaf)
 );
