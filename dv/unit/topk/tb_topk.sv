@@ -94,9 +94,21 @@ module tb_topk;
   end
 
   // SCORE DRIVER
+  // Valid stays high from one score to the next when there is no gap, and drops only before a
+  // wait. Dropping it and raising it again in one time step would leave it low under Verilator,
+  // whose timing mode commits the two assignments of a resumed process out of order, and the
+  // selector would never see a score that the driver counts as taken.
+  task automatic release_score();
+    score_valid <= 1'b0;
+    score <= 'x;
+  endtask
+
   task automatic send(input score_t item, input int gap);
     int unsigned waited;
-    repeat (gap) @(posedge clk);
+    if (gap > 0) begin
+      release_score();
+      repeat (gap) @(posedge clk);
+    end
     score_valid <= 1'b1;
     score <= item;
     waited = 0;
@@ -110,8 +122,6 @@ module tb_topk;
       $display("%s: %0d passed, %0d failed", test_name, passed, failed + 1);
       $fatal(1, "cycle watchdog");
     end
-    score_valid <= 1'b0;
-    score <= 'x;
   endtask
 
   task automatic wait_last(input int job_index);
@@ -215,6 +225,7 @@ module tb_topk;
       if (reset_mode != RESET_NONE) begin
         int unsigned waited;
         waited = 0;
+        release_score();
         if (reset_mode == RESET_IN_SCAN) begin
           while (received.size() == 0 && waited < JOB_TIMEOUT) begin
             @(posedge clk);
@@ -246,10 +257,14 @@ module tb_topk;
         marker.end_marker = 1'b1;
         if (full_select || abort >= 0 || end_mode == END_DURING_SCAN) begin
           send(marker, $urandom_range(40, 0));
+          release_score();
           if (!full_select) wait_last(job_index);
         end else begin
+          // The scan has not begun yet, so this wait takes at least one cycle.
+          release_score();
           wait_last(job_index);
           send(marker, $urandom_range(5, 0));
+          release_score();
         end
         if (full_select) repeat (20) @(posedge clk);
       end
