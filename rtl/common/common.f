@@ -9,3 +9,10 @@ rtl/common/shr_clock_gate.sv
 rtl/common/shr_reset_sync.sv
 rtl/common/shr_delay_line.sv
 rtl/common/shr_fifo.sv
+rtl/common/shr_apb_access.sv
+rtl/common/shr_desc_ring.sv
+rtl/common/shr_comp_ring.sv
+rtl/common/shr_comp_record.sv
+rtl/common/shr_irq_regs.sv
+rtl/common/shr_err_capture.sv
+rtl/common/shr_clock_enable.sv

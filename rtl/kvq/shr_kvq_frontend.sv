@@ -1,0 +1,596 @@
+// Quantizer front end: registers, descriptor ring, job table, completions, interrupt and unit clocks.
+module shr_kvq_frontend
+  import shr_kvq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 SUBORDINATE
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pready,
+    output logic                    apb_pslverr,
+    output logic                    irq,
+
+    // DESCRIPTOR READS
+    output logic      fe_reader_desc_valid,
+    input  logic      reader_fe_desc_ready,
+    output addr_t     fe_reader_desc_addr,
+    input  logic      buffer_fe_desc_valid,
+    input  kvq_beat_t buffer_fe_desc,
+
+    // JOBS
+    output logic      fe_reader_job_valid,
+    input  logic      reader_fe_job_ready,
+    output kvq_job_t  fe_reader_job,
+    input  logic      writer_fe_done_valid,
+    input  job_done_t writer_fe_done,
+
+    // COMPLETION RECORDS
+    output logic        fe_writer_comp_valid,
+    input  logic        writer_fe_comp_ready,
+    output completion_t fe_writer_comp,
+    input  logic        writer_fe_comp_b_valid,
+    input  resp_t       writer_fe_comp_b_resp,
+
+    // ERROR EVENTS AND COUNTERS
+    input logic       reader_fe_err_valid,
+    input err_event_t reader_fe_err,
+    input logic       buffer_fe_err_valid,
+    input err_event_t buffer_fe_err,
+    input logic       writer_fe_err_valid,
+    input err_event_t writer_fe_err,
+    input logic       buffer_fe_read_beat,
+    input logic       writer_fe_write_beat,
+    input logic       writer_fe_page_done,
+
+    // UNIT CLOCKS
+    input  logic                       reader_fe_idle,
+    input  logic                       buffer_fe_idle,
+    input  logic                       quant_fe_idle,
+    input  logic                       writer_fe_idle,
+    output logic [KVQ_GATED_UNITS-1:0] fe_top_clock_enable
+);
+
+  import shr_kvq_frontend_pkg::*;
+
+  // PPROT is ignored by the register map. The check-stage count is read only
+  // by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] unused_pprot;
+  logic [1:0] check_count;
+  assign unused_pprot = apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REGISTER STATE
+  logic ctrl_enable;
+  halt_state_e halt_state;
+  ring_base_t desc_base;
+  ring_index_t desc_size;
+  ring_index_t desc_head;
+  ring_index_t desc_tail;
+  ring_base_t comp_base;
+  ring_index_t comp_size;
+  ring_index_t comp_head;
+  ring_index_t comp_tail;
+  logic [IRQ_CAUSES-1:0] irq_status;
+  logic [IRQ_CAUSES-1:0] irq_enable;
+  logic fatal_completion;
+  ring_index_t fatal_index;
+  perf_t perf_pages;
+  perf_t perf_read_beats;
+  perf_t perf_write_beats;
+  perf_t perf_jobs;
+  logic err_valid;
+  err_event_t err_capture;
+
+  // FETCH STATE
+  ring_index_t desc_arrive;  // descriptor of the next beat
+  logic desc_fetch_pending;
+  addr_t desc_fetch_addr;
+  logic [DESC_COUNT_W-1:0] desc_inflight;  // requested, beat not yet back
+  logic [DESC_COUNT_W-1:0] desc_used;  // requested and not yet taken or dropped
+  logic [DESC_COUNT_W-1:0] held_count;
+  logic held_read;
+  logic held_write;
+  desc_checked_t [DESC_BUFFER-1:0] held_desc;
+  logic checked_valid;
+  desc_checked_t checked;
+  logic awake;
+  logic awake_settled;
+
+  // JOB TABLE STATE
+  logic [JOB_COUNT_W-1:0] jobs_count;  // taken, record not yet answered
+  logic [JOB_COUNT_W-1:0] jobs_undispatched;
+  logic [JOB_COUNT_W-1:0] jobs_unwritten;
+  job_t job_alloc;
+  job_t job_dispatch;
+  job_t job_write;
+  job_t job_retire;
+  logic [JOBS-1:0] job_valid;  // passed validation
+  logic [JOBS-1:0] job_done;
+  kvq_job_t [JOBS-1:0] job_params;
+  job_record_t [JOBS-1:0] job_record;
+  job_result_t [JOBS-1:0] job_result;
+  addr_t comp_write_addr;
+
+  // EVENTS
+  logic busy;
+  logic units_idle;
+  logic fetch_allowed;
+  logic fetch_issue;
+  logic beat_take;
+  logic beat_error;
+  logic beat_check;
+  logic beat_drop;
+  logic desc_fatal;
+  logic comp_fatal;
+  logic fatal_event;
+  logic halt_done;
+  logic take;
+  logic comp_slot_free;
+  logic dispatch_free;
+  logic dispatch_consider;
+  logic record_issue;
+  logic record_b;
+  logic wake;
+
+  assign busy = jobs_count != '0 || desc_used != '0;
+  assign units_idle = reader_fe_idle && buffer_fe_idle && quant_fe_idle && writer_fe_idle;
+
+  // REGISTER VIEW
+  reg_view_t  register_view;
+  reg_write_t register_written;
+
+  always_comb begin
+    register_view.ctrl_enable = ctrl_enable;
+    register_view.busy = busy;
+    register_view.halted = halt_state == HALT_STOPPED;
+    register_view.asleep = !awake;
+    register_view.in_flight = jobs_count;
+    register_view.desc_base = desc_base;
+    register_view.desc_size = desc_size;
+    register_view.desc_head = desc_head;
+    register_view.desc_tail = desc_tail;
+    register_view.comp_base = comp_base;
+    register_view.comp_size = comp_size;
+    register_view.comp_head = comp_head;
+    register_view.comp_tail = comp_tail;
+    register_view.irq_status = irq_status;
+    register_view.irq_enable = irq_enable;
+    register_view.err_valid = err_valid;
+    register_view.err = err_capture;
+    register_view.fatal_completion = fatal_completion;
+    register_view.fatal_index = fatal_index;
+    register_view.perf_pages = perf_pages;
+    register_view.perf_read_beats = perf_read_beats;
+    register_view.perf_write_beats = perf_write_beats;
+    register_view.perf_jobs = perf_jobs;
+  end
+
+  shr_kvq_frontend_regs u_regs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pstrb  (apb_pstrb),
+      .write_index(apb_pwdata[RING_W-1:0]),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .view       (register_view),
+      .write      (register_written)
+  );
+
+  // REGISTER WRITES
+  logic write_ctrl;
+  logic write_err_info;
+  logic clear_counters;
+
+  assign write_ctrl = register_written.ctrl;
+  assign write_err_info = register_written.err_info;
+  assign clear_counters = write_ctrl && apb_pwdata[CTRL_CLEAR_COUNTERS];
+
+  // CONTROL AND HALT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_enable <= 1'b0;
+      halt_state <= HALT_RUN;
+      fatal_completion <= 1'b0;
+      fatal_index <= '0;
+    end else begin
+      if (halt_done) ctrl_enable <= 1'b0;
+      else if (write_ctrl) ctrl_enable <= apb_pwdata[CTRL_ENABLE];
+
+      unique case (halt_state)
+        HALT_RUN: if (fatal_event) halt_state <= HALT_DRAIN;
+        HALT_DRAIN: if (halt_done) halt_state <= HALT_STOPPED;
+        HALT_STOPPED: if (write_ctrl && apb_pwdata[CTRL_ENABLE]) halt_state <= HALT_RUN;
+        default: halt_state <= HALT_RUN;
+      endcase
+
+      if (fatal_event) begin
+        fatal_completion <= comp_fatal;
+        fatal_index <= comp_fatal ? comp_tail : desc_arrive;
+      end
+    end
+  end
+
+  // A completion error takes precedence when both fatal causes meet. Later
+  // failures of the same halt leave FATAL_INFO alone.
+  assign desc_fatal  = beat_error && halt_state == HALT_RUN;
+  assign comp_fatal  = record_b && writer_fe_comp_b_resp != RESP_OKAY;
+  assign fatal_event = (desc_fatal || comp_fatal) && halt_state == HALT_RUN;
+  assign halt_done   = halt_state == HALT_DRAIN && jobs_count == '0 && desc_inflight == '0;
+
+  // RINGS
+  shr_desc_ring #(
+      .ADDR_W   (ADDR_W),
+      .INDEX_W  (RING_W),
+      .ENTRY_LSB(RING_BASE_LSB)
+  ) u_desc_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_base_lo(register_written.desc_base_lo),
+      .write_base_hi(register_written.desc_base_hi),
+      .write_size   (register_written.desc_size),
+      .write_tail   (register_written.desc_tail),
+      .write_data   (apb_pwdata),
+      .take         (take),
+      .fetch_issue  (fetch_issue),
+      .beat_take    (beat_take),
+      .restart      (halt_done),
+      .base         (desc_base),
+      .size         (desc_size),
+      .head         (desc_head),
+      .tail         (desc_tail),
+      .arrive_index (desc_arrive),
+      .fetch_pending(desc_fetch_pending),
+      .fetch_addr   (desc_fetch_addr)
+  );
+
+  shr_comp_ring #(
+      .ADDR_W   (ADDR_W),
+      .INDEX_W  (RING_W),
+      .ENTRY_LSB(RING_BASE_LSB)
+  ) u_comp_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_base_lo(register_written.comp_base_lo),
+      .write_base_hi(register_written.comp_base_hi),
+      .write_size   (register_written.comp_size),
+      .write_head   (register_written.comp_head),
+      .write_data   (apb_pwdata),
+      .reserve      (take),
+      .issue        (record_issue),
+      .answer       (record_b),
+      .base         (comp_base),
+      .size         (comp_size),
+      .head         (comp_head),
+      .tail         (comp_tail),
+      .slot_free    (comp_slot_free),
+      .write_addr   (comp_write_addr)
+  );
+
+  // INTERRUPT
+  logic [IRQ_CAUSES-1:0] irq_set;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_DONE] = record_b && !comp_fatal && job_record[job_retire].irq;
+    irq_set[IRQ_ERROR] = record_b && !comp_fatal && job_result[job_retire].status != STATUS_OK;
+    irq_set[IRQ_FATAL] = halt_done;
+  end
+
+  shr_irq_regs #(
+      .CAUSES(IRQ_CAUSES)
+  ) u_irq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cause_set   (irq_set),
+      .write_status(register_written.irq_status),
+      .write_enable(register_written.irq_enable),
+      .write_data  (apb_pwdata[IRQ_CAUSES-1:0]),
+      .irq_status  (irq_status),
+      .irq_enable  (irq_enable),
+      .irq         (irq)
+  );
+
+  // ERROR EVENTS
+  // A failing descriptor beat is registered with its ring index, and its
+  // address is formed a cycle later. When events meet, the descriptor read
+  // wins, then the reader, the page buffer and the writer.
+  logic desc_err_valid_q;
+  resp_t desc_err_resp_q;
+  ring_index_t desc_err_index_q;
+  err_event_t desc_err;
+  logic err_event_valid;
+  err_event_t err_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_err_valid_q <= 1'b0;
+    else desc_err_valid_q <= beat_error;
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_error) begin
+      desc_err_resp_q  <= buffer_fe_desc.resp;
+      desc_err_index_q <= desc_arrive;
+    end
+  end
+
+  always_comb begin
+    desc_err.write = 1'b0;
+    desc_err.resp = desc_err_resp_q;
+    desc_err.job = '0;
+    desc_err.source = RCLASS_DESCRIPTOR;
+    desc_err.addr = {desc_base, {RING_BASE_LSB{1'b0}}} +
+        {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, desc_err_index_q, {RING_BASE_LSB{1'b0}}};
+
+    err_event_valid = 1'b1;
+    if (desc_err_valid_q) err_event = desc_err;
+    else if (reader_fe_err_valid) err_event = reader_fe_err;
+    else if (buffer_fe_err_valid) err_event = buffer_fe_err;
+    else begin
+      err_event_valid = writer_fe_err_valid;
+      err_event = writer_fe_err;
+    end
+  end
+
+  shr_err_capture #(
+      .WIDTH($bits(err_event_t))
+  ) u_err_capture (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .event_valid  (err_event_valid),
+      .event_info   (err_event),
+      .clear        (write_err_info),
+      .capture_valid(err_valid),
+      .capture_info (err_capture)
+  );
+
+  // PERFORMANCE COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_pages <= '0;
+      perf_read_beats <= '0;
+      perf_write_beats <= '0;
+      perf_jobs <= '0;
+    end else if (clear_counters) begin
+      perf_pages <= '0;
+      perf_read_beats <= '0;
+      perf_write_beats <= '0;
+      perf_jobs <= '0;
+    end else begin
+      if (writer_fe_page_done) perf_pages <= perf_pages + 1'b1;
+      if (buffer_fe_read_beat) perf_read_beats <= perf_read_beats + 1'b1;
+      if (writer_fe_write_beat) perf_write_beats <= perf_write_beats + 1'b1;
+      if (record_b && !comp_fatal) perf_jobs <= perf_jobs + 1'b1;
+    end
+  end
+
+  // DESCRIPTOR FETCH
+  // A read goes out only when the buffer has room for its beat. desc_used
+  // counts every descriptor from its read until it is taken or dropped, so it
+  // equals the reads under way plus the check stages plus the buffer, kept in
+  // one flop to keep the sum off the issue path.
+  logic [DESC_COUNT_W-1:0] desc_inflight_next;
+
+  assign fetch_allowed = ctrl_enable && halt_state == HALT_RUN && desc_fetch_pending &&
+      desc_used < DESC_COUNT_W'(DESC_BUFFER) && awake && awake_settled;
+  assign fetch_issue = fetch_allowed && (!fe_reader_desc_valid || reader_fe_desc_ready);
+  assign beat_take = buffer_fe_desc_valid;
+  assign beat_error = beat_take && buffer_fe_desc.resp != RESP_OKAY;
+  assign beat_check = beat_take && !beat_error && halt_state == HALT_RUN;
+  assign beat_drop = beat_take && !beat_check;
+  assign desc_inflight_next = desc_inflight + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(beat_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_reader_desc_valid <= 1'b0;
+      desc_inflight <= '0;
+      desc_used <= '0;
+    end else begin
+      if (!fe_reader_desc_valid || reader_fe_desc_ready) fe_reader_desc_valid <= fetch_allowed;
+      desc_inflight <= desc_inflight_next;
+
+      // a halt discards the check stages and the buffer
+      if (fatal_event) desc_used <= desc_inflight_next;
+      else
+        desc_used <= desc_used + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(take) -
+            DESC_COUNT_W'(beat_drop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_issue) fe_reader_desc_addr <= desc_fetch_addr;
+  end
+
+  // VALIDATION
+  shr_kvq_frontend_check u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (fatal_event),
+      .beat_valid   (beat_check),
+      .beat_data    (buffer_fe_desc.data),
+      .beat_index   (desc_arrive),
+      .checked_valid(checked_valid),
+      .checked      (checked),
+      .check_count  (check_count)
+  );
+
+  // DESCRIPTOR BUFFER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      held_read  <= 1'b0;
+      held_write <= 1'b0;
+    end else if (fatal_event) begin
+      held_count <= '0;
+      held_read  <= 1'b0;
+      held_write <= 1'b0;
+    end else begin
+      if (checked_valid) held_write <= !held_write;
+      if (take) held_read <= !held_read;
+      held_count <= held_count + DESC_COUNT_W'(checked_valid) - DESC_COUNT_W'(take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checked_valid) held_desc[held_write] <= checked;
+  end
+
+  // JOB ENTRY
+  desc_checked_t take_desc;
+  logic take_valid;
+
+  assign take_desc = held_desc[held_read];
+  assign take_valid = take_desc.status == STATUS_OK;
+  assign take = held_count != '0 && jobs_count < JOB_COUNT_W'(JOBS) && comp_slot_free &&
+      halt_state == HALT_RUN;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      job_params[job_alloc] <= '{
+          job: job_alloc,
+          status: take_desc.status,
+          format: format_e'(take_desc.fields.format),
+          pages: take_desc.fields.pages,
+          last_tokens: take_desc.fields.last_tokens,
+          src_table: take_desc.fields.src_table,
+          dst_table: take_desc.fields.dst_table,
+          src_pool: take_desc.fields.src_pool,
+          dst_pool: take_desc.fields.dst_pool
+      };
+      job_record[job_alloc] <= '{
+          opcode: take_desc.fields.opcode,
+          irq: take_desc.fields.irq,
+          cookie: take_desc.fields.cookie,
+          index: take_desc.index
+      };
+    end
+  end
+
+  // JOB TABLE
+  // A job that failed validation keeps its own status and a count of zero,
+  // whatever the writer reports for its end marker.
+  assign dispatch_free = !fe_reader_job_valid || reader_fe_job_ready;
+  assign dispatch_consider = dispatch_free && jobs_undispatched != '0;
+  assign record_issue = jobs_unwritten != '0 && job_done[job_write] &&
+      (!fe_writer_comp_valid || writer_fe_comp_ready);
+  assign record_b = writer_fe_comp_b_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_count <= '0;
+      jobs_undispatched <= '0;
+      jobs_unwritten <= '0;
+      job_alloc <= '0;
+      job_dispatch <= '0;
+      job_write <= '0;
+      job_retire <= '0;
+      job_valid <= '0;
+      job_done <= '0;
+    end else begin
+      jobs_count <= jobs_count + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_b);
+      jobs_undispatched <= jobs_undispatched + JOB_COUNT_W'(take) - JOB_COUNT_W'(dispatch_consider);
+      jobs_unwritten <= jobs_unwritten + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_issue);
+
+      if (take) begin
+        job_alloc <= job_alloc + 1'b1;
+        job_valid[job_alloc] <= take_valid;
+        job_done[job_alloc] <= 1'b0;
+      end
+      if (writer_fe_done_valid) job_done[writer_fe_done.job] <= 1'b1;
+      if (dispatch_consider) job_dispatch <= job_dispatch + 1'b1;
+      if (record_issue) job_write <= job_write + 1'b1;
+      if (record_b) job_retire <= job_retire + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      job_result[job_alloc] <= '{status: take_desc.status, pages: '0, nonfinite: 1'b0};
+    end
+    if (writer_fe_done_valid && job_valid[writer_fe_done.job]) begin
+      job_result[writer_fe_done.job] <= '{
+          status: writer_fe_done.status,
+          pages: writer_fe_done.pages,
+          nonfinite: writer_fe_done.nonfinite
+      };
+    end
+  end
+
+  // DISPATCH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_reader_job_valid <= 1'b0;
+    else if (dispatch_free) fe_reader_job_valid <= dispatch_consider;
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_consider) fe_reader_job <= job_params[job_dispatch];
+  end
+
+  // COMPLETION RECORD
+  // The IRQ flag of the record is read at retirement instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_record_t write_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_result_t write_result;
+  logic [31:0] record_result;
+  data_t record_data;
+
+  assign write_record  = job_record[job_write];
+  assign write_result  = job_result[job_write];
+  assign record_result = {15'd0, write_result.nonfinite, write_result.pages};
+
+  shr_comp_record #(
+      .DATA_W (DATA_W),
+      .INDEX_W(RING_W)
+  ) u_record (
+      .cookie    (write_record.cookie),
+      .status    (write_result.status),
+      .opcode    (write_record.opcode),
+      .desc_index(write_record.index),
+      .result    (record_result),
+      .record    (record_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_writer_comp_valid <= 1'b0;
+    else if (!fe_writer_comp_valid || writer_fe_comp_ready) fe_writer_comp_valid <= record_issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_issue) begin
+      fe_writer_comp.addr <= comp_write_addr;
+      fe_writer_comp.data <= record_data;
+    end
+  end
+
+  // CLOCK ENABLES
+  // The idle flags of the four units cover every read, W beat and B response
+  // outstanding, and the job count and descriptor credit cover the rest.
+  assign wake = (ctrl_enable && desc_head != desc_tail) || fe_reader_desc_valid || busy ||
+      !units_idle;
+
+  shr_clock_enable #(
+      .UNITS(KVQ_GATED_UNITS)
+  ) u_clock_enable (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wake         (wake),
+      .clock_enable (fe_top_clock_enable),
+      .awake        (awake),
+      .awake_settled(awake_settled)
+  );
+
+endmodule
