@@ -6,6 +6,10 @@ rtl/kvq/shr_kvq_frontend_check.sv
 rtl/kvq/shr_kvq_frontend.sv
 rtl/kvq/shr_kvq_reader.sv
 rtl/kvq/shr_kvq_buffer.sv
+rtl/kvq/shr_kvq_quant_scale.sv
+rtl/kvq/shr_kvq_quant_lane.sv
+rtl/kvq/shr_kvq_quant_summary.sv
+rtl/kvq/shr_kvq_quant_beats.sv
 rtl/kvq/shr_kvq_quant.sv
 rtl/kvq/shr_kvq_writer.sv
 rtl/kvq/shr_kvq.sv
