@@ -16,6 +16,10 @@ module shr_ram_1p #(
   localparam int unsigned SMALL_WORDS = 128;
   localparam int unsigned SMALL_WIDTH = 64;
   localparam int unsigned SMALL_ADDR_BITS = 7;
+  localparam int unsigned SHORT_WORDS = 64;
+  localparam int unsigned SHORT_WIDTH = 256;
+  localparam int unsigned SHORT_ADDR_BITS = 6;
+  localparam int unsigned SHORT_COLUMNS = (WIDTH + SHORT_WIDTH - 1) / SHORT_WIDTH;
   localparam int unsigned LARGE_WORDS = 256;
   localparam int unsigned LARGE_WIDTH = 256;
   localparam int unsigned LARGE_ADDR_BITS = 8;
@@ -48,6 +52,29 @@ module shr_ram_1p #(
         .wd_in  (SMALL_WIDTH'(wdata)),
         .rd_out (macro_rdata)
     );
+
+    assign rdata = macro_rdata[WIDTH-1:0];
+
+  end else if (WORDS <= SHORT_WORDS) begin : g_short_macros
+
+    // Columns side by side cover the width; the spare bits of the last one are tied low.
+    logic [SHORT_COLUMNS*SHORT_WIDTH-1:0] macro_wdata;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SHORT_COLUMNS*SHORT_WIDTH-1:0] macro_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign macro_wdata = (SHORT_COLUMNS * SHORT_WIDTH)'(wdata);
+
+    for (genvar column = 0; column < SHORT_COLUMNS; column++) begin : g_column
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(SHORT_ADDR_BITS'(addr)),
+          .wd_in  (macro_wdata[column*SHORT_WIDTH+:SHORT_WIDTH]),
+          .rd_out (macro_rdata[column*SHORT_WIDTH+:SHORT_WIDTH])
+      );
+    end
 
     assign rdata = macro_rdata[WIDTH-1:0];
 

@@ -196,6 +196,7 @@ module shr_kvq
       .fe_reader_desc_valid     (fe_reader_desc_valid),
       .reader_fe_desc_ready     (reader_fe_desc_ready),
       .fe_reader_desc_addr      (fe_reader_desc_addr),
+      .buffer_fe_desc_valid     (buffer_fe_desc_valid),
       .fe_reader_job_valid      (fe_reader_job_valid),
       .reader_fe_job_ready      (reader_fe_job_ready),
       .fe_reader_job            (fe_reader_job),

@@ -1,0 +1,313 @@
+// Page buffer: R channel, landing by ID and beat count, half maxima and the ring head.
+module shr_kvq_buffer
+  import shr_kvq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // R CHANNEL
+    input  id_t   m_axi_rid,
+    input  data_t m_axi_rdata,
+    input  resp_t m_axi_rresp,
+    input  logic  m_axi_rlast,
+    input  logic  m_axi_rvalid,
+    output logic  m_axi_rready,
+
+    // READER
+    input  logic        reader_buffer_alloc_valid,
+    input  slot_t       reader_buffer_alloc_slot,
+    input  slot_entry_t reader_buffer_alloc,
+    output logic        buffer_reader_table_valid,
+    output kvq_beat_t   buffer_reader_table,
+    output logic        buffer_reader_stop_valid,
+    output job_t        buffer_reader_stop_job,
+
+    // FRONT END
+    output logic       buffer_fe_desc_valid,
+    output kvq_beat_t  buffer_fe_desc,
+    output logic       buffer_fe_err_valid,
+    output err_event_t buffer_fe_err,
+    output logic       buffer_fe_read_beat,
+    output logic       buffer_fe_idle,
+
+    // QUANTIZER
+    output logic        buffer_quant_half_valid,
+    input  logic        quant_buffer_half_ready,
+    output half_ready_t buffer_quant_half,
+    input  logic        quant_buffer_read_valid,
+    input  slot_t       quant_buffer_read_slot,
+    input  word_t       quant_buffer_read_word,
+    output logic        buffer_quant_read_valid,
+    output data_t       buffer_quant_read_data
+);
+
+  localparam int unsigned BURST_W = $clog2(HALF_BURSTS);
+  localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
+  localparam int unsigned PAGE_IDS = HALF_SLOTS * HALF_BURSTS;
+  localparam int unsigned ARRIVED_W = WORD_W + 1;
+  localparam int unsigned LINE_SHIFT = $clog2(BURST_BEATS * BEAT_BYTES);
+
+  if (BUFFER_READ_LATENCY != 2) begin : g_latency_check
+    $error("shr_kvq_buffer reads in two cycles, not %0d", BUFFER_READ_LATENCY);
+  end
+
+  typedef struct packed {
+    slot_t slot;
+    resp_t resp;
+  } beat_side_t;
+
+  // R CHANNEL
+  // rready follows the synchronized reset alone, so it is high while the unit clock is stopped.
+  logic  r_valid_s0;
+  id_t   r_id_s0;
+  resp_t r_resp_s0;
+  data_t r_data_s0;
+
+  assign m_axi_rready = rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_valid_s0 <= 1'b0;
+    else r_valid_s0 <= m_axi_rvalid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      r_id_s0   <= m_axi_rid;
+      r_resp_s0 <= m_axi_rresp;
+      r_data_s0 <= m_axi_rdata;
+    end
+  end
+
+  assign buffer_fe_read_beat = r_valid_s0;
+
+  // SLOT TABLE
+  slot_entry_t [HALF_SLOTS-1:0] entries;
+  logic [HALF_SLOTS-1:0] allocated;  // from allocation to the head transfer
+  logic [HALF_SLOTS-1:0][ARRIVED_W-1:0] arrived;
+  logic [HALF_SLOTS-1:0][14:0] maximum;
+  logic [HALF_SLOTS-1:0] failed;
+  logic [HALF_SLOTS-1:0] decerr;
+  logic [HALF_SLOTS-1:0] complete;
+
+  always_ff @(posedge clk) begin
+    if (reader_buffer_alloc_valid) entries[reader_buffer_alloc_slot] <= reader_buffer_alloc;
+  end
+
+  // ROUTING AND PLACE
+  logic page_beat_s0;
+  slot_t slot_s0;
+  logic [BURST_W-1:0] burst_s0;
+  logic [PAGE_IDS-1:0][BEAT_W-1:0] beat_count;
+  word_t place_s0;
+  logic masked_s0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_entry_t entry_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign page_beat_s0 = r_valid_s0 && !r_id_s0[ID_W-1];
+  assign slot_s0 = r_id_s0[BURST_W+:SLOT_W];
+  assign burst_s0 = r_id_s0[BURST_W-1:0];
+  assign entry_s0 = entries[slot_s0];
+  assign place_s0 = {burst_s0, beat_count[r_id_s0[SLOT_W+BURST_W-1:0]]};
+  assign masked_s0 = {1'b0, place_s0[WORD_W-1:2]} >= entry_s0.tokens;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+    end else if (page_beat_s0) begin
+      beat_count[r_id_s0[SLOT_W+BURST_W-1:0]] <= beat_count[r_id_s0[SLOT_W+BURST_W-1:0]] + 1'b1;
+    end
+  end
+
+  // STAGE 1
+  logic  page_valid_s1;
+  slot_t slot_s1;
+  word_t place_s1;
+  logic  masked_s1;
+  resp_t resp_s1;
+  data_t data_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_valid_s1 <= 1'b0;
+      buffer_fe_desc_valid <= 1'b0;
+      buffer_reader_table_valid <= 1'b0;
+      buffer_reader_stop_valid <= 1'b0;
+      buffer_fe_err_valid <= 1'b0;
+    end else begin
+      page_valid_s1 <= page_beat_s0;
+      buffer_fe_desc_valid <= r_valid_s0 && r_id_s0 == ID_DESCRIPTOR;
+      buffer_reader_table_valid <= r_valid_s0 && r_id_s0 == ID_TABLE;
+      buffer_reader_stop_valid <= page_beat_s0 && r_resp_s0[1];
+      buffer_fe_err_valid <= page_beat_s0 && r_resp_s0[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_s0) begin
+      resp_s1 <= r_resp_s0;
+      data_s1 <= r_data_s0;
+    end
+    if (page_beat_s0) begin
+      slot_s1   <= slot_s0;
+      place_s1  <= place_s0;
+      masked_s1 <= masked_s0;
+    end
+  end
+
+  assign buffer_fe_desc = '{resp: resp_s1, data: data_s1};
+  assign buffer_reader_table = '{resp: resp_s1, data: data_s1};
+
+  // READ ERRORS
+  always_ff @(posedge clk) begin
+    if (page_beat_s0 && r_resp_s0[1]) begin
+      buffer_reader_stop_job <= entry_s0.job;
+      buffer_fe_err <= '{
+          write: 1'b0,
+          resp: r_resp_s0,
+          job: entry_s0.job,
+          source: entry_s0.kind == HALF_VALUE ? RCLASS_VALUE : RCLASS_KEY,
+          addr: {
+            entry_s0.src_addr[ADDR_W-1:LINE_SHIFT] + (ADDR_W - LINE_SHIFT)'(burst_s0),
+            LINE_SHIFT'(0)
+          }
+      };
+    end
+  end
+
+  // LANDING AND DRAIN
+  // Chip enables of the slots, watched by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_SLOTS-1:0] slot_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic store_busy;
+
+  shr_kvq_buffer_store u_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_valid    (page_valid_s1),
+      .write_slot     (slot_s1),
+      .write_word     (place_s1),
+      .write_data     (data_s1),
+      .read_valid     (quant_buffer_read_valid),
+      .read_slot      (quant_buffer_read_slot),
+      .read_word      (quant_buffer_read_word),
+      .read_data_valid(buffer_quant_read_valid),
+      .read_data      (buffer_quant_read_data),
+      .slot_enable    (slot_enable),
+      .busy           (store_busy)
+  );
+
+  // HALF MAXIMUM
+  logic merge_valid;
+  logic [14:0] beat_maximum;
+  beat_side_t merge_side;
+  logic max_busy;
+
+  shr_kvq_buffer_max #(
+      .SIDE_W($bits(beat_side_t))
+  ) u_max (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (page_valid_s1),
+      .in_data  (data_s1),
+      .in_masked(masked_s1),
+      .in_side  (beat_side_t'{slot: slot_s1, resp: resp_s1}),
+      .out_valid(merge_valid),
+      .out_max  (beat_maximum),
+      .out_side (merge_side),
+      .busy     (max_busy)
+  );
+
+  // SLOT STATE
+  // A half is complete once its 64th beat has been merged into the maximum.
+  logic  head_transfer;
+  slot_t head;
+
+  assign head_transfer = buffer_quant_half_valid && quant_buffer_half_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      arrived <= '0;
+      maximum <= '0;
+      failed <= '0;
+      decerr <= '0;
+      complete <= '0;
+    end else begin
+      if (merge_valid) begin
+        arrived[merge_side.slot] <= arrived[merge_side.slot] + 1'b1;
+        if (beat_maximum > maximum[merge_side.slot]) maximum[merge_side.slot] <= beat_maximum;
+        if (merge_side.resp[1]) failed[merge_side.slot] <= 1'b1;
+        if (merge_side.resp == RESP_DECERR) decerr[merge_side.slot] <= 1'b1;
+        if (arrived[merge_side.slot] == ARRIVED_W'(HALF_WORDS - 1)) begin
+          complete[merge_side.slot] <= 1'b1;
+        end
+      end
+      if (head_transfer) allocated[head] <= 1'b0;
+      if (reader_buffer_alloc_valid) begin
+        allocated[reader_buffer_alloc_slot] <= 1'b1;
+        arrived[reader_buffer_alloc_slot] <= '0;
+        maximum[reader_buffer_alloc_slot] <= '0;
+        failed[reader_buffer_alloc_slot] <= 1'b0;
+        decerr[reader_buffer_alloc_slot] <= 1'b0;
+        complete[reader_buffer_alloc_slot] <= reader_buffer_alloc.kind == HALF_END;
+      end
+    end
+  end
+
+  // RING HEAD
+  // The head is offered from flops; after a transfer it drops for a cycle while the next loads.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= '0;
+      buffer_quant_half_valid <= 1'b0;
+    end else begin
+      if (head_transfer) head <= head + 1'b1;
+      buffer_quant_half_valid <= !head_transfer && allocated[head] && complete[head];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!buffer_quant_half_valid) begin
+      buffer_quant_half <= '{
+          slot: head,
+          entry: entries[head],
+          max_magnitude: maximum[head],
+          error: failed[head],
+          status:
+          read_status
+          (
+              entries[head].kind
+              ==
+              HALF_VALUE
+              ?
+              RCLASS_VALUE :
+              RCLASS_KEY,
+              decerr[head]
+              ?
+              RESP_DECERR :
+              RESP_SLVERR
+          )
+      };
+    end
+  end
+
+  // IDLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_fe_idle <= 1'b1;
+    end else begin
+      buffer_fe_idle <= allocated == '0 && !m_axi_rvalid && !r_valid_s0 && !page_valid_s1 &&
+          !max_busy && !store_busy &&
+          !quant_buffer_read_valid && !reader_buffer_alloc_valid && !buffer_quant_half_valid;
+    end
+  end
+
+  // rlast is implied by the beat count of each ID.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rlast;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_rlast = m_axi_rlast;
+
+endmodule

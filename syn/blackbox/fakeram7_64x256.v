@@ -1,0 +1,10 @@
+// Pins of the 64 x 256 one-port SRAM macro, for reading the design without its model.
+module fakeram7_64x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [5:0]   addr_in,
+    input  wire [255:0] wd_in,
+    output wire [255:0] rd_out
+);
+endmodule
