@@ -257,34 +257,42 @@ module shr_kvq_buffer
   end
 
   // RING HEAD
-  // The head is offered from flops; after a transfer it drops for a cycle while the next loads.
+  // The head is offered from flops. On a transfer the slot after it is loaded at once, so
+  // complete halves go out back to back.
+  slot_t head_next;
+  slot_t offer_slot;
+
+  assign head_next  = head + 1'b1;
+  assign offer_slot = head_transfer ? head_next : head;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head <= '0;
       buffer_quant_half_valid <= 1'b0;
     end else begin
-      if (head_transfer) head <= head + 1'b1;
-      buffer_quant_half_valid <= !head_transfer && allocated[head] && complete[head];
+      if (head_transfer) head <= head_next;
+      buffer_quant_half_valid <= (buffer_quant_half_valid && !head_transfer) ||
+          (allocated[offer_slot] && complete[offer_slot]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!buffer_quant_half_valid) begin
+    if (!buffer_quant_half_valid || head_transfer) begin
       buffer_quant_half <= '{
-          slot: head,
-          entry: entries[head],
-          max_magnitude: maximum[head],
-          error: failed[head],
+          slot: offer_slot,
+          entry: entries[offer_slot],
+          max_magnitude: maximum[offer_slot],
+          error: failed[offer_slot],
           status:
           read_status
           (
-              entries[head].kind
+              entries[offer_slot].kind
               ==
               HALF_VALUE
               ?
               RCLASS_VALUE :
               RCLASS_KEY,
-              decerr[head]
+              decerr[offer_slot]
               ?
               RESP_DECERR :
               RESP_SLVERR
