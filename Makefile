@@ -8,6 +8,7 @@ include tools/tools.mk
 .DEFAULT_GOAL := all
 
 RTL_F := rtl/shr_attn.f
+KVQ_F := rtl/kvq/shr_kvq.f
 MACROS_F := rtl/macros/macros.f
 
 UNIT_TESTS :=
@@ -28,6 +29,9 @@ SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 lint:
 	verilator --lint-only -Wall -f $(RTL_F) -f $(MACROS_F) --top-module shr_attn lint/verilator.vlt
 	slang -f $(RTL_F) -f $(MACROS_F) --top shr_attn
+	verilator --lint-only -Wall -f $(KVQ_F) -f $(MACROS_F) --top-module shr_kvq lint/verilator.vlt \
+	  lint/kvq.vlt
+	slang -f $(KVQ_F) -f $(MACROS_F) --top shr_kvq
 	@status=0; for file in $(SV_SOURCES); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
 	done; exit $$status
