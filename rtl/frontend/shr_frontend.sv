@@ -69,10 +69,6 @@ module shr_frontend
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_BUFFER + 1);
   localparam int unsigned PERF_W = 32;
 
-  function automatic ring_index_t ring_next(input ring_index_t index, input ring_index_t size);
-    return (index == size - 1'b1) ? '0 : index + 1'b1;
-  endfunction
-
   // REGISTER STATE
   logic ctrl_enable;
   halt_state_e halt_state;
@@ -95,7 +91,6 @@ module shr_frontend
   err_capture_t err_capture;
 
   // FETCH STATE
-  ring_index_t desc_fetch;  // next descriptor to read
   ring_index_t desc_arrive;  // descriptor of the next beat
   logic [DESC_COUNT_W-1:0] desc_inflight;  // requested, beat not yet back
   logic [DESC_COUNT_W-1:0] held_count;
@@ -105,7 +100,7 @@ module shr_frontend
   logic checked_valid;
   desc_checked_t checked;
   logic [1:0] check_count;
-  logic [GATED_UNITS-1:0] clock_enable_q;
+  logic awake;
   logic enable_delayed;  // the clock enables one cycle back
 
   // JOB TABLE STATE
@@ -120,8 +115,9 @@ module shr_frontend
   logic [JOBS-1:0] job_done;
   status_t [JOBS-1:0] job_status;
   job_record_t [JOBS-1:0] job_record;
-  ring_index_t comp_reserve;  // slot after the last reserved one
-  ring_index_t comp_write;  // slot of the next record
+  addr_t comp_write_addr;
+  addr_t desc_fetch_addr;
+  logic desc_fetch_pending;
 
   // EVENTS
   logic busy;
@@ -152,7 +148,7 @@ module shr_frontend
     register_view.ctrl_enable = ctrl_enable;
     register_view.busy = busy;
     register_view.halted = halt_state == HALT_STOPPED;
-    register_view.asleep = clock_enable_q == '0;
+    register_view.asleep = !awake;
     register_view.in_flight = jobs_count;
     register_view.desc_base = desc_base;
     register_view.desc_size = desc_size;
@@ -203,18 +199,16 @@ module shr_frontend
   logic write_irq_enable;
   logic write_err_info;
   logic clear_counters;
-  ring_index_t write_index;
 
-  assign write_index = apb_pwdata[RING_W-1:0];
   assign write_ctrl = register_written.ctrl;
   assign write_desc_base_lo = register_written.desc_base_lo;
   assign write_desc_base_hi = register_written.desc_base_hi;
   assign write_desc_size = register_written.desc_size;
-  assign write_desc_tail = register_written.desc_tail && write_index < desc_size;
+  assign write_desc_tail = register_written.desc_tail;
   assign write_comp_base_lo = register_written.comp_base_lo;
   assign write_comp_base_hi = register_written.comp_base_hi;
   assign write_comp_size = register_written.comp_size;
-  assign write_comp_head = register_written.comp_head && write_index < comp_size;
+  assign write_comp_head = register_written.comp_head;
   assign write_irq_status = register_written.irq_status;
   assign write_irq_enable = register_written.irq_enable;
   assign write_err_info = register_written.err_info;
@@ -251,50 +245,57 @@ module shr_frontend
   assign fatal_event = (desc_fatal || comp_fatal) && halt_state == HALT_RUN;
   assign halt_done   = halt_state == HALT_DRAIN && jobs_count == '0 && desc_inflight == '0;
 
-  // RING REGISTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_base  <= '0;
-      desc_size  <= '0;
-      desc_head  <= '0;
-      desc_tail  <= '0;
-      comp_base  <= '0;
-      comp_size  <= '0;
-      comp_head  <= '0;
-      comp_tail  <= '0;
-      irq_enable <= '0;
-    end else begin
-      if (write_desc_base_lo) desc_base[31:RING_BASE_LSB] <= apb_pwdata[31:RING_BASE_LSB];
-      if (write_desc_base_hi) desc_base[ADDR_W-1:32] <= apb_pwdata[7:0];
-      if (write_comp_base_lo) comp_base[31:RING_BASE_LSB] <= apb_pwdata[31:RING_BASE_LSB];
-      if (write_comp_base_hi) comp_base[ADDR_W-1:32] <= apb_pwdata[7:0];
-      if (write_irq_enable) irq_enable <= apb_pwdata[IRQ_CAUSES-1:0];
+  // RINGS
+  shr_desc_ring #(
+      .ADDR_W   (ADDR_W),
+      .INDEX_W  (RING_W),
+      .ENTRY_LSB(RING_BASE_LSB)
+  ) u_desc_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_base_lo(write_desc_base_lo),
+      .write_base_hi(write_desc_base_hi),
+      .write_size   (write_desc_size),
+      .write_tail   (write_desc_tail),
+      .write_data   (apb_pwdata),
+      .take         (take),
+      .fetch_issue  (fetch_issue),
+      .beat_take    (beat_take),
+      .restart      (halt_done),
+      .base         (desc_base),
+      .size         (desc_size),
+      .head         (desc_head),
+      .tail         (desc_tail),
+      .arrive_index (desc_arrive),
+      .fetch_pending(desc_fetch_pending),
+      .fetch_addr   (desc_fetch_addr)
+  );
 
-      if (write_desc_size) begin
-        desc_size <= write_index;
-        desc_head <= '0;
-        desc_tail <= '0;
-      end else begin
-        if (take) desc_head <= ring_next(desc_head, desc_size);
-        if (write_desc_tail) desc_tail <= write_index;
-      end
-
-      if (write_comp_size) begin
-        comp_size <= write_index;
-        comp_head <= '0;
-        comp_tail <= '0;
-      end else begin
-        if (write_comp_head) comp_head <= write_index;
-        if (record_b) comp_tail <= ring_next(comp_tail, comp_size);
-      end
-    end
-  end
+  shr_comp_ring #(
+      .ADDR_W   (ADDR_W),
+      .INDEX_W  (RING_W),
+      .ENTRY_LSB(RING_BASE_LSB)
+  ) u_comp_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_base_lo(write_comp_base_lo),
+      .write_base_hi(write_comp_base_hi),
+      .write_size   (write_comp_size),
+      .write_head   (write_comp_head),
+      .write_data   (apb_pwdata),
+      .reserve      (take),
+      .issue        (record_issue),
+      .answer       (record_b),
+      .base         (comp_base),
+      .size         (comp_size),
+      .head         (comp_head),
+      .tail         (comp_tail),
+      .slot_free    (comp_slot_free),
+      .write_addr   (comp_write_addr)
+  );
 
   // INTERRUPT
   logic [IRQ_CAUSES-1:0] irq_set;
-  logic [IRQ_CAUSES-1:0] irq_clear;
-  logic [IRQ_CAUSES-1:0] irq_status_next;
-  logic [IRQ_CAUSES-1:0] irq_enable_next;
   logic retire_irq;
 
   assign retire_irq = job_record[job_retire].irq;
@@ -304,33 +305,36 @@ module shr_frontend
     irq_set[IRQ_DONE] = record_b && !comp_fatal && retire_irq;
     irq_set[IRQ_ERROR] = record_b && !comp_fatal && job_status[job_retire] != STATUS_OK;
     irq_set[IRQ_FATAL] = halt_done;
-    irq_clear = write_irq_status ? apb_pwdata[IRQ_CAUSES-1:0] : '0;
-    irq_status_next = (irq_status & ~irq_clear) | irq_set;
-    irq_enable_next = write_irq_enable ? apb_pwdata[IRQ_CAUSES-1:0] : irq_enable;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status <= '0;
-      irq <= 1'b0;
-    end else begin
-      irq_status <= irq_status_next;
-      irq <= |(irq_status_next & irq_enable_next);
-    end
-  end
+  shr_irq_regs #(
+      .CAUSES(IRQ_CAUSES)
+  ) u_irq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cause_set   (irq_set),
+      .write_status(write_irq_status),
+      .write_enable(write_irq_enable),
+      .write_data  (apb_pwdata[IRQ_CAUSES-1:0]),
+      .irq_status  (irq_status),
+      .irq_enable  (irq_enable),
+      .irq         (irq)
+  );
 
   // ERROR CAPTURE
   // A failure that arrives with an ERR_INFO write is kept, so the write clears
   // only the failures before it.
-  logic err_take;
-
-  assign err_take = axi_fe_err.valid && (!err_capture.valid || write_err_info);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) err_capture <= '0;
-    else if (err_take) err_capture <= axi_fe_err;
-    else if (write_err_info) err_capture.valid <= 1'b0;
-  end
+  shr_err_capture #(
+      .WIDTH($bits(err_capture_t) - 1)
+  ) u_err_capture (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .event_valid  (axi_fe_err.valid),
+      .event_info   (axi_fe_err[$bits(err_capture_t)-2:0]),
+      .clear        (write_err_info),
+      .capture_valid(err_capture.valid),
+      .capture_info (err_capture[$bits(err_capture_t)-2:0])
+  );
 
   // PERFORMANCE COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,8 +365,8 @@ module shr_frontend
   logic [DESC_COUNT_W-1:0] desc_inflight_next;
   logic beat_drop;
 
-  assign fetch_allowed = ctrl_enable && halt_state == HALT_RUN && desc_fetch != desc_tail &&
-      desc_used < DESC_COUNT_W'(DESC_BUFFER) && clock_enable_q[UNIT_AXI] && enable_delayed;
+  assign fetch_allowed = ctrl_enable && halt_state == HALT_RUN && desc_fetch_pending &&
+      desc_used < DESC_COUNT_W'(DESC_BUFFER) && awake && enable_delayed;
   assign fetch_issue = fetch_allowed && (!fe_axi_rd_valid || axi_fe_rd_ready);
   assign beat_take = axi_fe_beat_valid && fe_axi_beat_ready;
   assign beat_check = beat_take && !axi_fe_beat.error && halt_state == HALT_RUN;
@@ -373,24 +377,11 @@ module shr_frontend
     if (!rst_n) begin
       fe_axi_rd_valid <= 1'b0;
       fe_axi_beat_ready <= 1'b0;
-      desc_fetch <= '0;
-      desc_arrive <= '0;
       desc_inflight <= '0;
       desc_used <= '0;
     end else begin
       fe_axi_beat_ready <= 1'b1;
       if (!fe_axi_rd_valid || axi_fe_rd_ready) fe_axi_rd_valid <= fetch_allowed;
-
-      if (write_desc_size) begin
-        desc_fetch  <= '0;
-        desc_arrive <= '0;
-      end else if (halt_done) begin
-        desc_fetch  <= desc_head;
-        desc_arrive <= desc_head;
-      end else begin
-        if (fetch_issue) desc_fetch <= ring_next(desc_fetch, desc_size);
-        if (beat_take) desc_arrive <= ring_next(desc_arrive, desc_size);
-      end
 
       desc_inflight <= desc_inflight_next;
 
@@ -404,8 +395,7 @@ module shr_frontend
 
   always_ff @(posedge clk) begin
     if (fetch_issue) begin
-      fe_axi_rd_req.addr <= {desc_base, {RING_BASE_LSB{1'b0}}} +
-          {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, desc_fetch, {RING_BASE_LSB{1'b0}}};
+      fe_axi_rd_req.addr <= desc_fetch_addr;
       fe_axi_rd_req.len <= '0;
       fe_axi_rd_req.tag <= '{
           job: '0,
@@ -457,11 +447,8 @@ module shr_frontend
 
   // JOB ENTRY
   desc_checked_t take_desc;
-  ring_index_t   comp_reserve_next;
 
   assign take_desc = held_desc[held_read];
-  assign comp_reserve_next = ring_next(comp_reserve, comp_size);
-  assign comp_slot_free = comp_size > RING_W'(1) && comp_reserve_next != comp_head;
   assign take = held_count != '0 && jobs_count < JOB_COUNT_W'(JOBS) && comp_slot_free &&
       halt_state == HALT_RUN;
 
@@ -517,8 +504,6 @@ module shr_frontend
       job_retire <= '0;
       job_runs <= '0;
       job_done <= '0;
-      comp_reserve <= '0;
-      comp_write <= '0;
     end else begin
       jobs_count <= jobs_count + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_b);
       jobs_undispatched <= jobs_undispatched + JOB_COUNT_W'(take) - JOB_COUNT_W'(dispatch_consider);
@@ -534,15 +519,6 @@ module shr_frontend
       if (dispatch_consider) job_dispatch <= job_dispatch + 1'b1;
       if (record_issue) job_write <= job_write + 1'b1;
       if (record_b) job_retire <= job_retire + 1'b1;
-
-      // the rings are resized only with no job in flight
-      if (write_comp_size) begin
-        comp_reserve <= '0;
-        comp_write   <= '0;
-      end else begin
-        if (take) comp_reserve <= comp_reserve_next;
-        if (record_issue) comp_write <= ring_next(comp_write, comp_size);
-      end
     end
   end
 
@@ -573,14 +549,21 @@ module shr_frontend
   assign write_record  = job_record[job_write];
   assign record_status = job_status[job_write];
 
-  always_comb begin
-    record_data = '0;
-    record_data[31:0] = write_record.cookie;
-    record_data[RECORD_STATUS_LSB+:8] = record_status;
-    record_data[RECORD_OPCODE_LSB+:4] = write_record.opcode;
-    record_data[RECORD_INDEX_LSB+:RING_W] = write_record.index;
-    if (record_status == STATUS_OK) record_data[RECORD_PAGES_LSB+:COUNT_W] = write_record.selected;
-  end
+  logic [31:0] record_result;
+
+  assign record_result = record_status == STATUS_OK ? 32'(write_record.selected) : '0;
+
+  shr_comp_record #(
+      .DATA_W (DATA_W),
+      .INDEX_W(RING_W)
+  ) u_record (
+      .cookie    (write_record.cookie),
+      .status    (record_status),
+      .opcode    (write_record.opcode),
+      .desc_index(write_record.index),
+      .result    (record_result),
+      .record    (record_data)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fe_axi_wr_valid <= 1'b0;
@@ -589,10 +572,9 @@ module shr_frontend
 
   always_ff @(posedge clk) begin
     if (record_issue) begin
-      fe_axi_wr.addr <= {comp_base, {RING_BASE_LSB{1'b0}}} +
-          {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, comp_write, {RING_BASE_LSB{1'b0}}};
-      fe_axi_wr.len <= '0;
-      fe_axi_wr.job <= job_write;
+      fe_axi_wr.addr <= comp_write_addr;
+      fe_axi_wr.len  <= '0;
+      fe_axi_wr.job  <= job_write;
       fe_axi_wr.last <= 1'b1;
       fe_axi_wr.data <= record_data;
     end
@@ -603,19 +585,15 @@ module shr_frontend
   // the request flop and the job count cover the rest.
   assign wake = (ctrl_enable && desc_head != desc_tail) || fe_axi_rd_valid || busy || axi_fe_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clock_enable_q <= '0;
-      enable_delayed <= 1'b0;
-    end else begin
-      clock_enable_q <= {GATED_UNITS{wake}};
-      enable_delayed <= clock_enable_q[UNIT_AXI];
-    end
-  end
-
-  // The gated units are clocked while reset is held, so that their flops reset
-  // even when simulation sees no falling edge of the reset. The enables drop at
-  // the edge that releases reset, before any unit leaves it.
-  assign fe_top_clock_enable = clock_enable_q | {GATED_UNITS{!rst_n}};
+  shr_clock_enable #(
+      .UNITS(GATED_UNITS)
+  ) u_clock_enable (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wake         (wake),
+      .clock_enable (fe_top_clock_enable),
+      .awake        (awake),
+      .awake_settled(enable_delayed)
+  );
 
 endmodule

@@ -18,17 +18,6 @@ module shr_frontend_apb
     output reg_write_t                     write
 );
 
-  logic apb_capture;
-  logic apb_transfer;
-  logic apb_write_ok;  // decided in the setup phase
-  logic register_write;
-
-  // APB PHASES
-  // A response is captured in the cycle before pready, which is the setup phase
-  // normally and the first cycle out of reset for an access held over reset.
-  assign apb_capture  = apb_psel && !(apb_penable && apb_pready);
-  assign apb_transfer = apb_psel && apb_penable && apb_pready;
-
   // READ DATA
   logic [APB_DATA_W-1:0] read_data;
   logic offset_mapped;
@@ -132,43 +121,35 @@ module shr_frontend_apb
 
   // APB RESPONSE
   logic capture_error;
-  logic capture_write_ok;
+  logic register_write;
 
   always_comb begin
     capture_error = !offset_mapped;
-    capture_write_ok = 1'b0;
     if (apb_pwrite && offset_mapped) begin
       if (!strobe_full) capture_error = 1'b1;
       else if (offset_ring_config && (view.ctrl_enable || view.busy)) capture_error = 1'b1;
       else if (offset_ring_size && write_index < RING_W'(RING_MIN_ENTRIES)) capture_error = 1'b1;
-      else capture_write_ok = offset_writable;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_pready   <= 1'b0;
-      apb_pslverr  <= 1'b0;
-      apb_write_ok <= 1'b0;
-    end else begin
-      apb_pready <= apb_capture;
-      if (apb_capture) begin
-        apb_pslverr  <= capture_error;
-        apb_write_ok <= capture_write_ok;
-      end else begin
-        apb_pslverr  <= 1'b0;
-        apb_write_ok <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (apb_capture) apb_prdata <= apb_pwrite ? '0 : read_data;
-  end
+  shr_apb_access #(
+      .DATA_W(APB_DATA_W)
+  ) u_access (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_prdata    (apb_prdata),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr),
+      .read_data     (read_data),
+      .access_error  (capture_error),
+      .write_allowed (offset_writable),
+      .register_write(register_write)
+  );
 
   // WRITE STROBES
-  assign register_write = apb_transfer && apb_pwrite && apb_write_ok;
-
   always_comb begin
     write = '0;
     if (register_write) begin

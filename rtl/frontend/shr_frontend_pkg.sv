@@ -140,12 +140,6 @@ package shr_frontend_pkg;
     count_t selected;
   } job_record_t;
 
-  // COMPLETION RECORD FIELDS
-  localparam int unsigned RECORD_STATUS_LSB = 32;
-  localparam int unsigned RECORD_OPCODE_LSB = 40;
-  localparam int unsigned RECORD_INDEX_LSB = 48;
-  localparam int unsigned RECORD_PAGES_LSB = 64;
-
   // HALT STATES
   typedef enum logic [1:0] {
     HALT_RUN     = 2'd0,
