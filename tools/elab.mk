@@ -24,3 +24,17 @@ elab-unit-%:
 	$(ELAB) --run-record $(BUILD)/elab/shr_$*.json lint --top shr_$* $(ELAB_FLAGS) \
 	  $(addprefix --ours ,$(ELAB_BOXES)) -f rtl/common/common.f -f rtl/$*/$*.f
 	@grep -q '"end": "pass"' $(BUILD)/elab/shr_$*.json || { echo "elaboration check of shr_$* gave no pass" >&2; exit 1; }
+
+# The quantizer is read the same way, with its own macro.
+KVQ_ELAB_BOXES := syn/blackbox/fakeram7_64x256.v
+KVQ_ELAB_RECORD := $(BUILD)/elab/shr_kvq.json
+
+.PHONY: elab-kvq
+elab: elab-kvq
+
+elab-kvq:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(KVQ_ELAB_RECORD)
+	$(ELAB) --run-record $(KVQ_ELAB_RECORD) lint --top shr_kvq $(ELAB_FLAGS) \
+	  $(addprefix --ours ,$(KVQ_ELAB_BOXES)) -f $(KVQ_F)
+	@grep -q '"end": "pass"' $(KVQ_ELAB_RECORD) || { echo "elaboration check of shr_kvq gave no pass" >&2; exit 1; }
