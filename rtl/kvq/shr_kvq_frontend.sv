@@ -578,9 +578,13 @@ module shr_kvq_frontend
 
   // CLOCK ENABLES
   // The idle flags of the four units cover every read, W beat and B response
-  // outstanding, and the job count and descriptor credit cover the rest.
-  assign wake = (ctrl_enable && desc_head != desc_tail) || fe_reader_desc_valid || busy ||
-      !units_idle;
+  // outstanding, and the job count and descriptor credit cover the rest. Posted
+  // descriptors keep the units awake only while they can be fetched, so that a
+  // halt lets the clocks stop once its last descriptor beat is in.
+  logic desc_posted;
+
+  assign desc_posted = ctrl_enable && halt_state == HALT_RUN && desc_head != desc_tail;
+  assign wake = desc_posted || fe_reader_desc_valid || busy || !units_idle;
 
   shr_clock_enable #(
       .UNITS(KVQ_GATED_UNITS)
