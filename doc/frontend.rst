@@ -20,11 +20,17 @@ where the specification leaves room.
        dispatch, completion records, halt, counters, error capture, clock
        enables
    * - ``shr_frontend_apb``
-     - APB phases, register decode, read data and ``pslverr``
+     - Register decode, read data and ``pslverr``
    * - ``shr_frontend_check``
      - Four-stage descriptor decode and validation pipeline
    * - ``shr_frontend_pkg``
      - Register offsets, descriptor and job-record types, halt states
+
+The pieces that the quantizer's front end needs unchanged are common modules
+shared by both blocks: ``shr_apb_access`` (APB phases and registered
+responses), ``shr_desc_ring`` and ``shr_comp_ring`` (ring registers, fetch
+pointers and completion slot reservation), ``shr_comp_record`` (record
+layout), ``shr_irq_regs``, ``shr_err_capture`` and ``shr_clock_enable``.
 
 APB port
 --------
