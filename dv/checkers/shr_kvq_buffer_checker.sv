@@ -1,0 +1,404 @@
+// Assertions on the quantizer's page buffer: routing, landing, completion, head and drain.
+module shr_kvq_buffer_checker
+  import shr_kvq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input id_t   m_axi_rid,
+    input data_t m_axi_rdata,
+    input resp_t m_axi_rresp,
+    input logic  m_axi_rvalid,
+    input logic  m_axi_rready,
+
+    input logic        reader_buffer_alloc_valid,
+    input slot_t       reader_buffer_alloc_slot,
+    input slot_entry_t reader_buffer_alloc,
+    input logic        buffer_reader_table_valid,
+    input logic        buffer_reader_stop_valid,
+    input job_t        buffer_reader_stop_job,
+    input logic        buffer_fe_desc_valid,
+    input logic        buffer_fe_err_valid,
+    input err_event_t  buffer_fe_err,
+    input logic        buffer_fe_read_beat,
+    input logic        buffer_fe_idle,
+
+    input logic        buffer_quant_half_valid,
+    input logic        quant_buffer_half_ready,
+    input half_ready_t buffer_quant_half,
+    input logic        quant_buffer_read_valid,
+    input slot_t       quant_buffer_read_slot,
+    input logic        buffer_quant_read_valid,
+
+    // Landing writes and chip enables inside the unit
+    input logic                   write_valid,
+    input slot_t                  write_slot,
+    input word_t                  write_word,
+    input logic  [HALF_SLOTS-1:0] slot_enable,
+    input logic  [HALF_SLOTS-1:0] complete
+);
+
+  localparam int unsigned PAGE_IDS = HALF_SLOTS * HALF_BURSTS;
+  localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
+  localparam int unsigned BURST_W = $clog2(HALF_BURSTS);
+  localparam int unsigned LANDING_DELAY = 2;  // R handshake to landing write
+  localparam int unsigned MERGE_DELAY = 4;  // landing write to the complete flag
+  localparam int unsigned MAG_W = 15;
+
+  // Properties start two edges after reset, so that every helper flop holds a real cycle.
+  logic warm;
+  logic armed;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      warm  <= 1'b0;
+      armed <= 1'b0;
+    end else begin
+      warm  <= 1'b1;
+      armed <= warm;
+    end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !armed);
+
+  logic  r_accept;
+  logic  page_beat;
+  slot_t beat_slot;
+  logic  head_transfer;
+
+  assign r_accept = m_axi_rvalid && m_axi_rready;
+  assign page_beat = r_accept && !m_axi_rid[ID_W-1];
+  assign beat_slot = m_axi_rid[BURST_W+:SLOT_W];
+  assign head_transfer = buffer_quant_half_valid && quant_buffer_half_ready;
+
+  // R CHANNEL AND ROUTING
+  logic [LANDING_DELAY-1:0] desc_history;
+  logic [LANDING_DELAY-1:0] table_history;
+  logic [LANDING_DELAY-1:0] error_history;
+  logic [LANDING_DELAY-1:0] decerr_history;
+  logic accept_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_history   <= '0;
+      table_history  <= '0;
+      error_history  <= '0;
+      decerr_history <= '0;
+      accept_history <= 1'b0;
+    end else begin
+      desc_history   <= {desc_history[0], r_accept && m_axi_rid == ID_DESCRIPTOR};
+      table_history  <= {table_history[0], r_accept && m_axi_rid == ID_TABLE};
+      error_history  <= {error_history[0], page_beat && m_axi_rresp[1]};
+      decerr_history <= {decerr_history[0], m_axi_rresp == RESP_DECERR};
+      accept_history <= r_accept;
+    end
+  end
+
+  a_rready_out_of_reset :
+  assert property (m_axi_rready)
+  else $error("rready low out of reset");
+
+  a_read_beat_pulse :
+  assert property (buffer_fe_read_beat == accept_history)
+  else $error("read-beat pulse does not follow the R handshake");
+
+  a_desc_route :
+  assert property (buffer_fe_desc_valid == desc_history[LANDING_DELAY-1])
+  else $error("descriptor beat not routed to the front end");
+
+  a_table_route :
+  assert property (buffer_reader_table_valid == table_history[LANDING_DELAY-1])
+  else $error("block-table beat not routed to the reader");
+
+  a_stop_on_error :
+  assert property (buffer_reader_stop_valid == error_history[LANDING_DELAY-1])
+  else $error("stop pulse does not follow a failing page beat");
+
+  a_error_event :
+  assert property (buffer_fe_err_valid == error_history[LANDING_DELAY-1] &&
+      (!buffer_fe_err_valid || (!buffer_fe_err.write &&
+      buffer_fe_err.resp[1] && (buffer_fe_err.resp == RESP_DECERR) ==
+      decerr_history[LANDING_DELAY-1])))
+  else $error("read error event missing or with the wrong response");
+
+  // SLOT OWNERSHIP
+  // allocated: from the reader's allocation to the head transfer; handed: from the head
+  // transfer to the next allocation, while the quantizer drains the slot.
+  logic [HALF_SLOTS-1:0] allocated;
+  logic [HALF_SLOTS-1:0] handed;
+  logic [HALF_SLOTS-1:0] end_marker;
+  slot_t head;
+  slot_entry_t [HALF_SLOTS-1:0] entries;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      handed <= '0;
+      end_marker <= '0;
+      head <= '0;
+    end else begin
+      if (head_transfer) begin
+        allocated[buffer_quant_half.slot] <= 1'b0;
+        handed[buffer_quant_half.slot] <= 1'b1;
+        head <= head + 1'b1;
+      end
+      if (reader_buffer_alloc_valid) begin
+        allocated[reader_buffer_alloc_slot] <= 1'b1;
+        handed[reader_buffer_alloc_slot] <= 1'b0;
+        end_marker[reader_buffer_alloc_slot] <= reader_buffer_alloc.kind == HALF_END;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reader_buffer_alloc_valid) entries[reader_buffer_alloc_slot] <= reader_buffer_alloc;
+  end
+
+  a_alloc_free_slot :
+  assert property (!reader_buffer_alloc_valid || !allocated[reader_buffer_alloc_slot])
+  else $error("slot %0d allocated again before its head transfer", reader_buffer_alloc_slot);
+
+  // LANDING
+  // Beats of every ID are counted here on their own; each lands at burst x 8 + count of its
+  // slot, into a word not yet written since the slot's allocation.
+  logic [PAGE_IDS-1:0][BEAT_W-1:0] beat_count;
+  logic [LANDING_DELAY-1:0] land_history;
+  slot_t [LANDING_DELAY-1:0] land_slot_history;
+  word_t [LANDING_DELAY-1:0] land_word_history;
+  logic [HALF_SLOTS-1:0][HALF_WORDS-1:0] landed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count   <= '0;
+      land_history <= '0;
+    end else begin
+      if (page_beat) begin
+        beat_count[m_axi_rid[SLOT_W+BURST_W-1:0]] <= beat_count[m_axi_rid[SLOT_W+BURST_W-1:0]] +
+            1'b1;
+      end
+      land_history <= {land_history[0], page_beat};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    land_slot_history <= {land_slot_history[0], beat_slot};
+    land_word_history <= {
+      land_word_history[0], m_axi_rid[BURST_W-1:0], beat_count[m_axi_rid[SLOT_W+BURST_W-1:0]]
+    };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed <= '0;
+    end else begin
+      if (write_valid) landed[write_slot][write_word] <= 1'b1;
+      if (reader_buffer_alloc_valid) landed[reader_buffer_alloc_slot] <= '0;
+    end
+  end
+
+  a_page_beat_to_open_slot :
+  assert property (!page_beat || (allocated[beat_slot] && !end_marker[beat_slot]))
+  else $error("page beat for ID %0d with its slot not open for landing", m_axi_rid);
+
+  a_landing_place :
+  assert property (write_valid == land_history[LANDING_DELAY-1] && (!write_valid ||
+      (write_slot == land_slot_history[LANDING_DELAY-1] &&
+       write_word == land_word_history[LANDING_DELAY-1])))
+  else $error("page beat landed at slot %0d word %0d, not at its place", write_slot, write_word);
+
+  a_landing_once :
+  assert property (!write_valid || !landed[write_slot][write_word])
+  else $error("slot %0d word %0d landed twice", write_slot, write_word);
+
+  // COMPLETION
+  // A data half completes exactly MERGE_DELAY cycles after its 64th landing, an end marker
+  // on the edge after its allocation, and neither at any other time.
+  logic [HALF_SLOTS-1:0][MERGE_DELAY-1:0] last_landing;
+  logic [HALF_SLOTS-1:0] complete_before;
+  logic [HALF_SLOTS-1:0] end_allocated;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_landing <= '0;
+      complete_before <= '0;
+      end_allocated <= '0;
+    end else begin
+      for (int slot = 0; slot < HALF_SLOTS; slot++) begin
+        last_landing[slot] <= {
+          last_landing[slot][MERGE_DELAY-2:0],
+          write_valid && write_slot == slot_t'(slot) &&
+              (landed[slot] | (HALF_WORDS'(1) << write_word)) == '1
+        };
+        end_allocated[slot] <= reader_buffer_alloc_valid &&
+            reader_buffer_alloc_slot == slot_t'(slot) && reader_buffer_alloc.kind == HALF_END;
+      end
+      // An allocation clears the flag, so that an end marker after an end marker still rises.
+      complete_before <= complete;
+      if (reader_buffer_alloc_valid) complete_before[reader_buffer_alloc_slot] <= 1'b0;
+    end
+  end
+
+  for (genvar slot = 0; slot < HALF_SLOTS; slot++) begin : g_slot
+    a_complete_at_last_beat :
+    assert property ((complete[slot] && !complete_before[slot]) ==
+        (last_landing[slot][MERGE_DELAY-1] || end_allocated[slot]))
+    else $error("slot %0d completed other than at its last landed beat", slot);
+
+    a_complete_means_landed :
+    assert property (!(complete[slot] && allocated[slot] && !end_marker[slot]) ||
+        landed[slot] == '1)
+    else $error("slot %0d complete with words missing", slot);
+
+    // No macro is enabled on a cycle without a landing write or drain read of its slot.
+    a_enable_only_on_access :
+    assert property (slot_enable[slot] == ((write_valid && write_slot == slot_t'(slot)) ||
+        (quant_buffer_read_valid && quant_buffer_read_slot == slot_t'(slot))))
+    else $error("macros of slot %0d enabled without an access", slot);
+  end
+
+  // RING HEAD
+  half_ready_t offered;
+  logic offer_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_waiting <= 1'b0;
+    else offer_waiting <= buffer_quant_half_valid && !quant_buffer_half_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    offered <= buffer_quant_half;
+  end
+
+  a_head_stable :
+  assert property (!offer_waiting || (buffer_quant_half_valid && buffer_quant_half == offered))
+  else $error("ring head changed before the quantizer took it");
+
+  a_head_in_ring_order :
+  assert property (!buffer_quant_half_valid || buffer_quant_half.slot == head)
+  else $error("slot %0d offered out of ring order", buffer_quant_half.slot);
+
+  a_head_complete :
+  assert property (!buffer_quant_half_valid ||
+      (allocated[head] && complete[head] && buffer_quant_half.entry == entries[head] &&
+       (end_marker[head] || landed[head] == '1)))
+  else $error("slot %0d offered before it is complete", head);
+
+  // HALF STATUS AND MAXIMUM
+  // Recomputed here from the R beats: error flags with DECERR over SLVERR, and the largest
+  // finite normal magnitude of the valid tokens.
+  logic [HALF_SLOTS-1:0] failed;
+  logic [HALF_SLOTS-1:0] decerr;
+  logic [HALF_SLOTS-1:0][MAG_W-1:0] maximum;
+  logic [MAG_W-1:0] beat_maximum;
+  logic beat_masked;
+
+  always_comb begin
+    beat_masked = {1'b0, m_axi_rid[BURST_W-1:0], beat_count[m_axi_rid[SLOT_W+BURST_W-1:0]][2]} >=
+        entries[beat_slot].tokens;
+    beat_maximum = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!beat_masked && m_axi_rdata[16*lane+7+:8] != 8'h00 &&
+          m_axi_rdata[16*lane+7+:8] != 8'hFF && m_axi_rdata[16*lane+:MAG_W] > beat_maximum) begin
+        beat_maximum = m_axi_rdata[16*lane+:MAG_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed  <= '0;
+      decerr  <= '0;
+      maximum <= '0;
+    end else begin
+      if (page_beat) begin
+        if (m_axi_rresp[1]) failed[beat_slot] <= 1'b1;
+        if (m_axi_rresp == RESP_DECERR) decerr[beat_slot] <= 1'b1;
+        if (beat_maximum > maximum[beat_slot]) maximum[beat_slot] <= beat_maximum;
+      end
+      if (reader_buffer_alloc_valid) begin
+        failed[reader_buffer_alloc_slot]  <= 1'b0;
+        decerr[reader_buffer_alloc_slot]  <= 1'b0;
+        maximum[reader_buffer_alloc_slot] <= '0;
+      end
+    end
+  end
+
+  a_half_status :
+  assert property (!buffer_quant_half_valid || end_marker[head] ||
+      (buffer_quant_half.error == failed[head] && buffer_quant_half.max_magnitude == maximum[head] &&
+       (!failed[head] || buffer_quant_half.status == read_status(
+      entries[head].kind == HALF_VALUE ? RCLASS_VALUE : RCLASS_KEY,
+      decerr[head] ? RESP_DECERR : RESP_SLVERR
+  ))))
+  else $error("slot %0d offered with the wrong maximum or status", head);
+
+  // DRAIN
+  logic [BUFFER_READ_LATENCY-1:0] read_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_history <= '0;
+    else read_history <= {read_history[BUFFER_READ_LATENCY-2:0], quant_buffer_read_valid};
+  end
+
+  a_drain_only_handed :
+  assert property (!quant_buffer_read_valid || handed[quant_buffer_read_slot])
+  else $error("slot %0d drained before it was complete and taken", quant_buffer_read_slot);
+
+  a_drain_not_landing :
+  assert property (!(quant_buffer_read_valid && write_valid &&
+      quant_buffer_read_slot == write_slot))
+  else $error("landing write and drain read on slot %0d in one cycle", write_slot);
+
+  a_drain_latency :
+  assert property (buffer_quant_read_valid == read_history[BUFFER_READ_LATENCY-1])
+  else $error("drain data not returned after %0d cycles", BUFFER_READ_LATENCY);
+
+  // IDLE
+  a_idle_empty :
+  assert property (!buffer_fe_idle || (allocated == '0 && !buffer_quant_half_valid &&
+      !write_valid && land_history == '0))
+  else $error("idle with a slot open or a beat in flight");
+
+  // The stop names the job of the failing slot.
+  job_t [LANDING_DELAY-1:0] stop_job_history;
+  always_ff @(posedge clk) stop_job_history <= {stop_job_history[0], entries[beat_slot].job};
+
+  a_stop_job :
+  assert property (!buffer_reader_stop_valid ||
+      buffer_reader_stop_job == stop_job_history[LANDING_DELAY-1])
+  else $error("stop names job %0d, not the failing slot's", buffer_reader_stop_job);
+
+endmodule
+
+bind shr_kvq_buffer shr_kvq_buffer_checker u_buffer_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .m_axi_rid                (m_axi_rid),
+    .m_axi_rdata              (m_axi_rdata),
+    .m_axi_rresp              (m_axi_rresp),
+    .m_axi_rvalid             (m_axi_rvalid),
+    .m_axi_rready             (m_axi_rready),
+    .reader_buffer_alloc_valid(reader_buffer_alloc_valid),
+    .reader_buffer_alloc_slot (reader_buffer_alloc_slot),
+    .reader_buffer_alloc      (reader_buffer_alloc),
+    .buffer_reader_table_valid(buffer_reader_table_valid),
+    .buffer_reader_stop_valid (buffer_reader_stop_valid),
+    .buffer_reader_stop_job   (buffer_reader_stop_job),
+    .buffer_fe_desc_valid     (buffer_fe_desc_valid),
+    .buffer_fe_err_valid      (buffer_fe_err_valid),
+    .buffer_fe_err            (buffer_fe_err),
+    .buffer_fe_read_beat      (buffer_fe_read_beat),
+    .buffer_fe_idle           (buffer_fe_idle),
+    .buffer_quant_half_valid  (buffer_quant_half_valid),
+    .quant_buffer_half_ready  (quant_buffer_half_ready),
+    .buffer_quant_half        (buffer_quant_half),
+    .quant_buffer_read_valid  (quant_buffer_read_valid),
+    .quant_buffer_read_slot   (quant_buffer_read_slot),
+    .buffer_quant_read_valid  (buffer_quant_read_valid),
+    .write_valid              (page_valid_s1),
+    .write_slot               (slot_s1),
+    .write_word               (place_s1),
+    .slot_enable              (slot_enable),
+    .complete                 (complete)
+);
