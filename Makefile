@@ -17,6 +17,7 @@ TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 include dv/formal/formal.mk
+include dv/kvq/model.mk
 
 .PHONY: all lint test elab model clean $(UNIT_TESTS) $(TOP_TESTS)
 
