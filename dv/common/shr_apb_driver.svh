@@ -1,39 +1,13 @@
 // APB4 requester with a wait limit.
 
-// REGISTER OFFSETS
-localparam logic [11:0] SHR_REG_ID = 12'h000;
-localparam logic [11:0] SHR_REG_VERSION = 12'h004;
-localparam logic [11:0] SHR_REG_CTRL = 12'h008;
-localparam logic [11:0] SHR_REG_STATUS = 12'h00c;
-localparam logic [11:0] SHR_REG_DESC_BASE_LO = 12'h010;
-localparam logic [11:0] SHR_REG_DESC_BASE_HI = 12'h014;
-localparam logic [11:0] SHR_REG_DESC_SIZE = 12'h018;
-localparam logic [11:0] SHR_REG_DESC_HEAD = 12'h01c;
-localparam logic [11:0] SHR_REG_DESC_TAIL = 12'h020;
-localparam logic [11:0] SHR_REG_COMP_BASE_LO = 12'h024;
-localparam logic [11:0] SHR_REG_COMP_BASE_HI = 12'h028;
-localparam logic [11:0] SHR_REG_COMP_SIZE = 12'h02c;
-localparam logic [11:0] SHR_REG_COMP_HEAD = 12'h030;
-localparam logic [11:0] SHR_REG_COMP_TAIL = 12'h034;
-localparam logic [11:0] SHR_REG_IRQ_STATUS = 12'h040;
-localparam logic [11:0] SHR_REG_IRQ_ENABLE = 12'h044;
-localparam logic [11:0] SHR_REG_ERR_ADDR_LO = 12'h050;
-localparam logic [11:0] SHR_REG_ERR_ADDR_HI = 12'h054;
-localparam logic [11:0] SHR_REG_ERR_INFO = 12'h058;
-localparam logic [11:0] SHR_REG_FATAL_INFO = 12'h05c;
-localparam logic [11:0] SHR_REG_PERF_PASS1 = 12'h060;
-localparam logic [11:0] SHR_REG_PERF_PASS2 = 12'h064;
-localparam logic [11:0] SHR_REG_PERF_READ_BEATS = 12'h068;
-localparam logic [11:0] SHR_REG_PERF_JOBS = 12'h06c;
-
 class shr_apb_driver;
 
   virtual shr_apb_if vif;
-  shr_scoreboard scoreboard;
+  shr_error_sink scoreboard;
   int wait_limit;
   longint unsigned last_completion;  // cycle count at the end of the last access
 
-  function new(virtual shr_apb_if vif, shr_scoreboard scoreboard);
+  function new(virtual shr_apb_if vif, shr_error_sink scoreboard);
     this.vif = vif;
     this.scoreboard = scoreboard;
     wait_limit = 64;

@@ -1,4 +1,4 @@
-// APB4 subordinate port, reset and interrupt of the engine as seen by the testbench.
+// APB4 subordinate port, reset and interrupt as seen by the testbench.
 interface shr_apb_if (
     input logic clk
 );

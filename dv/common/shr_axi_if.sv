@@ -1,10 +1,10 @@
-// AXI4 manager port of the engine as seen by the testbench.
+// AXI4 manager port as seen by the testbench, with IDs as wide as the widest block's.
 interface shr_axi_if (
     input logic clk,
     input logic rst_n
 );
 
-  logic [5:0] awid;
+  logic [6:0] awid;
   logic [39:0] awaddr;
   logic [7:0] awlen;
   logic [2:0] awsize;
@@ -20,12 +20,12 @@ interface shr_axi_if (
   logic wvalid;
   logic wready;
 
-  logic [5:0] bid;
+  logic [6:0] bid;
   logic [1:0] bresp;
   logic bvalid;
   logic bready;
 
-  logic [5:0] arid;
+  logic [6:0] arid;
   logic [39:0] araddr;
   logic [7:0] arlen;
   logic [2:0] arsize;
@@ -35,7 +35,7 @@ interface shr_axi_if (
   logic arvalid;
   logic arready;
 
-  logic [5:0] rid;
+  logic [6:0] rid;
   logic [511:0] rdata;
   logic [1:0] rresp;
   logic rlast;

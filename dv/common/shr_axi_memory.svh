@@ -213,7 +213,7 @@ class shr_axi_memory;
     end
     r_valid = 1;
     vif.rvalid <= 1'b1;
-    vif.rid <= 6'(current.id);
+    vif.rid <= SHR_AXI_ID_W'(current.id);
     vif.rdata <= current.data[current.sent];
     vif.rresp <= current.resp[current.sent];
     vif.rlast <= (current.sent == current.beats - 1);

@@ -43,7 +43,7 @@ class shr_job_record;
   endfunction
 endclass
 
-class shr_scoreboard;
+class shr_scoreboard extends shr_error_sink;
 
   string test_name;
   shr_coverage coverage;
@@ -91,7 +91,7 @@ class shr_scoreboard;
     ulp_misses_printed = 0;
   endfunction
 
-  function void error(string text);
+  virtual function void error(string text);
     errors++;
     if (printed < 60) $display("ERROR %s: %s", test_name, text);
     else if (printed == 60) $display("ERROR %s: further errors not printed", test_name);

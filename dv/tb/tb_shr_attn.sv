@@ -24,10 +24,17 @@ module tb_shr_attn;
   always @(posedge clk) axi_if.cycle <= axi_if.cycle + 1;
 
   // DESIGN
+  // The engine's IDs are one bit narrower than the shared interface's.
+  logic [5:0] awid;
+  logic [5:0] arid;
+
+  assign axi_if.awid = {1'b0, awid};
+  assign axi_if.arid = {1'b0, arid};
+
   shr_attn dut (
       .clk          (clk),
       .rst_n        (apb_if.rst_n),
-      .m_axi_awid   (axi_if.awid),
+      .m_axi_awid   (awid),
       .m_axi_awaddr (axi_if.awaddr),
       .m_axi_awlen  (axi_if.awlen),
       .m_axi_awsize (axi_if.awsize),
@@ -41,11 +48,11 @@ module tb_shr_attn;
       .m_axi_wlast  (axi_if.wlast),
       .m_axi_wvalid (axi_if.wvalid),
       .m_axi_wready (axi_if.wready),
-      .m_axi_bid    (axi_if.bid),
+      .m_axi_bid    (axi_if.bid[5:0]),
       .m_axi_bresp  (axi_if.bresp),
       .m_axi_bvalid (axi_if.bvalid),
       .m_axi_bready (axi_if.bready),
-      .m_axi_arid   (axi_if.arid),
+      .m_axi_arid   (arid),
       .m_axi_araddr (axi_if.araddr),
       .m_axi_arlen  (axi_if.arlen),
       .m_axi_arsize (axi_if.arsize),
@@ -54,7 +61,7 @@ module tb_shr_attn;
       .m_axi_arprot (axi_if.arprot),
       .m_axi_arvalid(axi_if.arvalid),
       .m_axi_arready(axi_if.arready),
-      .m_axi_rid    (axi_if.rid),
+      .m_axi_rid    (axi_if.rid[5:0]),
       .m_axi_rdata  (axi_if.rdata),
       .m_axi_rresp  (axi_if.rresp),
       .m_axi_rlast  (axi_if.rlast),

@@ -1,6 +1,7 @@
 // Runs the reference model alone and writes its cases for the Python check.
 module tb_shr_model_check;
 
+  import shr_dv_pkg::*;
   import shr_model_pkg::*;
   import shr_stim_pkg::*;
 
