@@ -16,6 +16,7 @@ TOP_TESTS :=
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include dv/kvq/tb/top.mk
 include dv/formal/formal.mk
 include dv/kvq/model.mk
 

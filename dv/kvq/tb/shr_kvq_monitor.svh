@@ -1,0 +1,293 @@
+// Port monitor of the quantizer: AXI and APB rules, reset levels and the interrupt.
+
+class shr_kvq_monitor;
+
+  virtual shr_axi_if axi;
+  virtual shr_apb_if apb;
+  shr_kvq_scoreboard scoreboard;
+
+  shr_kvq_read reads[int];  // by ID
+  shr_kvq_write_beats addresses[$];  // AW taken, W not complete
+  shr_line_t early_beats[$];
+  bit early_last[$];
+  bit seen_reset;
+  bit power_on_done;
+  int reset_hold;  // edges of the current reset, set by the environment
+  int reset_edges;
+  int cycles_out_of_reset;
+  int irq_unexpected_cycles;
+  int irq_missing_cycles;
+  logic [2:0] irq_enable;  // mirror of IRQ_ENABLE kept by the environment
+  bit trace;
+
+  // payloads held while valid waits for ready
+  bit ar_waiting;
+  bit aw_waiting;
+  bit w_waiting;
+  logic [70:0] ar_held;
+  logic [70:0] aw_held;
+  logic [575:0] w_held;
+  longint unsigned read_order;
+  longint unsigned ar_order[int];  // position in AR order of each outstanding ID
+
+  function new(virtual shr_axi_if axi, virtual shr_apb_if apb, shr_kvq_scoreboard scoreboard);
+    this.axi = axi;
+    this.apb = apb;
+    this.scoreboard = scoreboard;
+    irq_enable = 3'b000;
+    reset_hold = 1;
+    read_order = 0;
+    abandon();
+  endfunction
+
+  function void abandon();
+    reads.delete();
+    ar_order.delete();
+    addresses.delete();
+    early_beats.delete();
+    early_last.delete();
+    cycles_out_of_reset = 0;
+    irq_unexpected_cycles = 0;
+    irq_missing_cycles = 0;
+    ar_waiting = 0;
+    aw_waiting = 0;
+    w_waiting = 0;
+  endfunction
+
+  function int reads_outstanding();
+    return reads.size();
+  endfunction
+
+  // A completion record has its AW or W taken and its B not yet taken.
+  function bit completion_in_flight();
+    foreach (addresses[i])
+    if (scoreboard.in_range(addresses[i].addr, scoreboard.comp_base, 64 * scoreboard.comp_size))
+      return 1;
+    foreach (scoreboard.writes_open[i]) if (scoreboard.writes_open[i].record) return 1;
+    return 0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge axi.clk);
+      if (axi.rst_n === 1'b0) begin
+        seen_reset = 1;
+        reset_edges++;
+
+        // From a random start the flops are known only once reset has been held,
+        // so the power-on reset is checked on its last edge and later ones on every edge.
+        if (power_on_done || reset_edges >= reset_hold) check_reset_outputs("in reset");
+        abandon();
+      end else if (seen_reset) begin
+        if (reset_edges > 0) power_on_done = 1;
+        reset_edges = 0;
+
+        // The edge that ends the partial cycle in which rst_n rose counts as the
+        // first, so the two whole cycles after it are the second and third.
+        cycles_out_of_reset++;
+        if (cycles_out_of_reset <= 3) check_reset_outputs("in the two cycles after reset");
+        step();
+      end
+    end
+  endtask
+
+  function void check_reset_outputs(string when);
+    if (axi.arvalid !== 1'b0 || axi.awvalid !== 1'b0 || axi.wvalid !== 1'b0 ||
+        axi.rready !== 1'b0 || axi.bready !== 1'b0) begin
+      scoreboard.error($sformatf(
+                       "AXI valid or ready not low %s (ar %b aw %b w %b r %b b %b)",
+                       when,
+                       axi.arvalid,
+                       axi.awvalid,
+                       axi.wvalid,
+                       axi.rready,
+                       axi.bready
+                       ));
+    end
+    if (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.irq !== 1'b0) begin
+      scoreboard.error(
+          $sformatf(
+          "pready, pslverr or irq not low %s (%b %b %b)", when, apb.pready, apb.pslverr, apb.irq));
+    end
+  endfunction
+
+  function void step();
+    check_stable();
+    check_read_address();
+    check_read_beat();
+    check_write_address();
+    check_write_data();
+    check_write_response();
+    check_ready_levels();
+    check_interrupt();
+  endfunction
+
+  // HANDSHAKE STABILITY
+  function void check_stable();
+    logic [ 70:0] ar_now;
+    logic [ 70:0] aw_now;
+    logic [575:0] w_now;
+    ar_now = {axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arcache, axi.arprot};
+    aw_now = {axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst, axi.awcache, axi.awprot};
+    w_now  = {axi.wdata, axi.wstrb};
+    if (ar_waiting && (!axi.arvalid || ar_now !== ar_held)) begin
+      scoreboard.error("AR changed or dropped before arready");
+    end
+    if (aw_waiting && (!axi.awvalid || aw_now !== aw_held)) begin
+      scoreboard.error("AW changed or dropped before awready");
+    end
+    if (w_waiting && (!axi.wvalid || w_now !== w_held)) begin
+      scoreboard.error("W changed or dropped before wready");
+    end
+    ar_waiting = axi.arvalid && !axi.arready;
+    aw_waiting = axi.awvalid && !axi.awready;
+    w_waiting = axi.wvalid && !axi.wready;
+    ar_held = ar_now;
+    aw_held = aw_now;
+    w_held = w_now;
+  endfunction
+
+  function void check_burst(string channel, longint unsigned addr, int len, int size, int burst,
+                            int cache, int prot);
+    if (burst != 1 || size != 6 || len > 7 || cache != 3 || prot != 0) begin
+      scoreboard.error($sformatf(
+                       "%s at %h: burst %0d, size %0d, len %0d, cache %0d, prot %0d",
+                       channel,
+                       addr,
+                       burst,
+                       size,
+                       len,
+                       cache,
+                       prot
+                       ));
+    end
+    if (addr % 64 != 0 || (addr / 512) != ((addr + 64 * (len + 1) - 1) / 512)) begin
+      scoreboard.error(
+          $sformatf(
+          "%s at %h of %0d beats is unaligned or crosses 512 bytes", channel, addr, len + 1));
+    end
+  endfunction
+
+  // READS
+  function void check_read_address();
+    shr_kvq_read read;
+    int id;
+    if (!(axi.arvalid && axi.arready)) return;
+    id = int'(axi.arid);
+    check_burst("AR", 64'(axi.araddr), int'(axi.arlen), int'(axi.arsize), int'(axi.arburst),
+                int'(axi.arcache), int'(axi.arprot));
+    if (reads.exists(id)) scoreboard.error($sformatf("read ID %0d reused while outstanding", id));
+    read = scoreboard.observe_read(id, 64'(axi.araddr), int'(axi.arlen) + 1, axi.cycle);
+    reads[id] = read;
+    ar_order[id] = read_order++;
+    if (trace) begin
+      $display("%0d: AR id %0d at %h, %0d beats", axi.cycle, id, read.addr, read.beats);
+    end
+  endfunction
+
+  function void check_read_beat();
+    shr_kvq_read read;
+    int id;
+    if (!(axi.rvalid && axi.rready)) return;
+    id = int'(axi.rid);
+    if (!reads.exists(id)) begin
+      scoreboard.error($sformatf("R beat for ID %0d with no read outstanding", id));
+      return;
+    end
+    read = reads[id];
+    foreach (reads[other]) begin
+      if (other != id && reads[other].received > 0) scoreboard.coverage.hit("r_beats_interleaved");
+      if (read.received + 1 == read.beats && ar_order[other] < ar_order[id]) begin
+        scoreboard.coverage.hit("r_bursts_reordered");
+      end
+    end
+    if (axi.rlast !== (read.received + 1 == read.beats)) begin
+      scoreboard.error(
+          $sformatf(
+          "rlast %0b on beat %0d of %0d for ID %0d", axi.rlast, read.received + 1, read.beats, id));
+    end
+    if (trace && axi.rresp != 2'b00) begin
+      $display("%0d: R id %0d beat %0d answered %0d", axi.cycle, id, read.received + 1, axi.rresp);
+    end
+    scoreboard.observe_read_beat(read, axi.rresp, axi.cycle);
+    if (read.received >= read.beats) begin
+      reads.delete(id);
+      ar_order.delete(id);
+    end
+  endfunction
+
+  // WRITES
+  function void check_write_address();
+    shr_kvq_write_beats write;
+    if (!(axi.awvalid && axi.awready)) return;
+    check_burst("AW", 64'(axi.awaddr), int'(axi.awlen), int'(axi.awsize), int'(axi.awburst),
+                int'(axi.awcache), int'(axi.awprot));
+    if (axi.awid !== 7'd0) scoreboard.error($sformatf("write ID %0d is not 0", axi.awid));
+    write = new();
+    write.addr = 64'(axi.awaddr);
+    write.beats = int'(axi.awlen) + 1;
+    write.aw_cycle = axi.cycle;
+    addresses.push_back(write);
+    if (trace) $display("%0d: AW at %h, %0d beats", axi.cycle, write.addr, write.beats);
+    while (early_beats.size() > 0 && addresses.size() > 0) begin
+      take_beat(early_beats.pop_front(), early_last.pop_front());
+    end
+  endfunction
+
+  // W data may lead its address, as AXI4 allows; bursts pair with addresses in order.
+  function void check_write_data();
+    if (!(axi.wvalid && axi.wready)) return;
+    if (axi.wstrb !== '1) scoreboard.error("write strobes not all set");
+    if (addresses.size() == 0) begin
+      scoreboard.coverage.hit("w_ahead_of_aw");
+      early_beats.push_back(axi.wdata);
+      early_last.push_back(axi.wlast);
+      return;
+    end
+    take_beat(axi.wdata, axi.wlast);
+  endfunction
+
+  function void take_beat(shr_line_t data, bit last);
+    shr_kvq_write_beats write;
+    write = addresses[0];
+    write.data.push_back(data);
+    if (last !== (write.data.size() == write.beats)) begin
+      scoreboard.error(
+          $sformatf(
+          "wlast %0b on beat %0d of %0d at %h", last, write.data.size(), write.beats, write.addr));
+    end
+    if (write.data.size() == write.beats || last) begin
+      void'(addresses.pop_front());
+      scoreboard.observe_write(write.addr, write.beats, write.data, write.aw_cycle);
+    end
+  endfunction
+
+  function void check_write_response();
+    if (!(axi.bvalid && axi.bready)) return;
+    if (axi.bid !== 7'd0) scoreboard.error($sformatf("B with ID %0d", axi.bid));
+    scoreboard.observe_write_response(axi.bresp, axi.cycle);
+  endfunction
+
+  // READY LEVELS
+  // rready and bready are high from the end of reset on, also while the unit
+  // clocks are stopped.
+  function void check_ready_levels();
+    if (cycles_out_of_reset <= 3) return;
+    if (axi.rready !== 1'b1) scoreboard.error("rready low out of reset");
+    if (axi.bready !== 1'b1) scoreboard.error("bready low out of reset");
+  endfunction
+
+  // INTERRUPT
+  // The pin follows the expected causes within a few cycles either way.
+  function void check_interrupt();
+    bit expected;
+    expected = |(scoreboard.irq_expected & irq_enable);
+    if (apb.irq === 1'b1 && !expected) irq_unexpected_cycles++;
+    else irq_unexpected_cycles = 0;
+    if (apb.irq !== 1'b1 && expected) irq_missing_cycles++;
+    else irq_missing_cycles = 0;
+    if (irq_unexpected_cycles == 8) scoreboard.error("irq high with no enabled cause");
+    if (irq_missing_cycles == 32) scoreboard.error("irq low with an enabled cause set");
+  endfunction
+
+endclass
