@@ -87,3 +87,37 @@ $(BUILD)/synth/unit_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call synth_sources,$$
 
 $(BUILD)/synth/cell_%/summary.txt: $(SYNTH_TOOL_INPUTS) $(call synth_sources,)
 	$(call synth_run,shr_$*,rtl/common/common.f,$(BUILD)/synth/cell_$*,1,)
+
+# THE QUANTIZER
+# Same script and constraints, with the quantizer's own macro library last.
+KVQ_SYNTH_LIBS := $(filter-out %/fakeram7_256x256.lib %/fakeram7_128x64.lib,$(SYNTH_LIBS)) \
+  $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+KVQ_SYNTH_UNITS := frontend reader buffer quant writer
+KVQ_SYNTH_OUT := $(BUILD)/synth/shr_kvq
+
+.PHONY: synth-kvq
+synth-kvq: $(KVQ_SYNTH_OUT)/summary.txt
+	$(call synth_gate,$(KVQ_SYNTH_OUT),$(addprefix u_,$(KVQ_SYNTH_UNITS)))
+
+$(KVQ_SYNTH_OUT)/summary.txt: $(SYNTH_INPUTS)
+	@mkdir -p $(KVQ_SYNTH_OUT)
+	@rm -f $(KVQ_SYNTH_OUT)/run.json $(KVQ_SYNTH_OUT)/summary.txt
+	$(SYNTH) --run-record $(KVQ_SYNTH_OUT)/run.json tools/synth.tcl top=shr_kvq files="$(KVQ_F)" \
+	  sdc=$(SYNTH_SDC) out=$(KVQ_SYNTH_OUT) libs="$(KVQ_SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
+	  threads=$(SYNTH_THREADS) figures="$(SYNTH_FIGURES)" unit_ports=0 \
+	  groups="$(addprefix u_,$(KVQ_SYNTH_UNITS))" keep="$(addprefix shr_kvq_,$(KVQ_SYNTH_UNITS))" \
+	  > $(KVQ_SYNTH_OUT)/synth.log 2>&1 || { tail -30 $(KVQ_SYNTH_OUT)/synth.log; exit 1; }
+
+# Each quantizer unit alone, timed as a unit between other units' flops.
+.PRECIOUS: $(BUILD)/synth/kvq_unit_%/summary.txt
+
+synth-kvq-unit-%: $(BUILD)/synth/kvq_unit_%/summary.txt
+	$(call synth_gate,$(BUILD)/synth/kvq_unit_$*,)
+
+$(BUILD)/synth/kvq_unit_%/summary.txt: $(SYNTH_INPUTS)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/run.json $@
+	$(SYNTH) --run-record $(@D)/run.json tools/synth.tcl top=shr_kvq_$* files="$(KVQ_F)" \
+	  sdc=$(SYNTH_SDC) out=$(@D) libs="$(KVQ_SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
+	  threads=$(SYNTH_THREADS) figures="$(SYNTH_FIGURES)" unit_ports=1 \
+	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
