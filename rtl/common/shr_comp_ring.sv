@@ -29,8 +29,7 @@ module shr_comp_ring #(
   endfunction
 
   index_t data_index;
-  index_t reserve_index;  // slot after the last reserved one
-  index_t reserve_next;
+  index_t reserve_after;  // one past the next slot to reserve
   index_t write_index;  // slot of the next record
   logic   head_in_range;
 
@@ -61,20 +60,21 @@ module shr_comp_ring #(
 
   // RESERVATION
   // Unread records and reserved slots never fill the ring, so one entry stays
-  // free and a full ring is told apart from an empty one.
-  assign reserve_next = ring_next(reserve_index, size);
-  assign slot_free = size > INDEX_W'(1) && reserve_next != head;
+  // free and a full ring is told apart from an empty one. The slot past the
+  // next reservation is kept in its own flop, which keeps the ring wrap off the
+  // path from the ring registers to the take.
+  assign slot_free = size > INDEX_W'(1) && reserve_after != head;
 
   // The ring is resized only with no job in flight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve_index <= '0;
+      reserve_after <= INDEX_W'(1);
       write_index   <= '0;
     end else if (write_size) begin
-      reserve_index <= '0;
+      reserve_after <= INDEX_W'(1);
       write_index   <= '0;
     end else begin
-      if (reserve) reserve_index <= reserve_next;
+      if (reserve) reserve_after <= ring_next(reserve_after, size);
       if (issue) write_index <= ring_next(write_index, size);
     end
   end
