@@ -1,0 +1,195 @@
+Quantizer front end
+===================
+
+The front end (``shr_kvq_frontend``) is the quantizer's only unit on the
+free-running clock. It holds the APB registers, fetches descriptors through the
+reader, validates them, keeps the job table, dispatches jobs to the reader,
+writes the completion records through the writer, drives the interrupt,
+captures errors, counts, and decides when the four other units get their
+clocks. The register map and the ring, descriptor and record layouts are those
+of the interface specification.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Module
+     - Contains
+   * - ``shr_kvq_frontend``
+     - Control and halt state, descriptor credit and buffer, job table,
+       dispatch, completion records, error event selection, counters
+   * - ``shr_kvq_frontend_regs``
+     - Register decode, read data, access errors and write strobes
+   * - ``shr_kvq_frontend_check``
+     - Two-stage descriptor decode and validation
+   * - ``shr_kvq_frontend_pkg``
+     - Register offsets, descriptor, job-record and result types, halt states
+
+Most of the register logic is shared with the engine's front end through
+common modules: ``shr_apb_access`` (APB phases and registered responses),
+``shr_desc_ring`` (descriptor ring registers and the fetch and arrival
+pointers), ``shr_comp_ring`` (completion ring registers, slot reservation and
+the record pointer), ``shr_comp_record`` (record layout), ``shr_irq_regs``,
+``shr_err_capture`` and ``shr_clock_enable``.
+
+APB port
+--------
+
+The response is prepared one cycle ahead. In every cycle where ``psel`` is high
+and no transfer completes, the read data, ``pslverr`` and the write decision
+are registered, and ``pready`` rises in the next cycle, so a normal access has
+no wait state. An access started during reset is answered from the first
+cycle out of reset. Writes take effect at the end of the access phase.
+
+A write with a partial ``pstrb`` answers ``pslverr`` on every mapped offset,
+read-only registers included. Ring bases and sizes written while ``ENABLE`` or
+``BUSY`` is set, and ring sizes below two, also answer ``pslverr`` and change
+nothing.
+
+Descriptor fetch and validation
+-------------------------------
+
+A fetch pointer runs ahead of ``DESC_HEAD``. A descriptor read
+(``fe_reader_desc_valid``, address ``DESC_BASE + 64 × index``) is requested
+when ``ENABLE`` is set, no halt is under way, the fetch pointer differs from
+``DESC_TAIL``, the unit clocks have run for two cycles, and the credit has
+room. The credit (``desc_used``) counts every descriptor from its request until
+it is taken or dropped, against two entries, so a beat always has room and
+the page buffer's ``buffer_fe_desc_valid`` needs no ready.
+
+Each beat goes through two stages. The first registers the fields. The second
+evaluates the six rules in the specified order, with both table ends formed as
+41-bit sums so that an end at exactly 2^40 passes, and pushes the descriptor
+with its ring index and status into a two-entry buffer.
+
+Job table and dispatch
+----------------------
+
+The descriptor at the head of the buffer is taken into the job table when
+fewer than four jobs are held, a completion slot is free and no halt is under
+way. The take gives the next tag in turn, stores the job for dispatch and the
+record fields (opcode, ``IRQ`` flag, cookie, ring index), advances
+``DESC_HEAD`` and reserves a completion slot. ``CTRL.ENABLE`` gates the fetch
+only, so descriptors already fetched are taken after ``ENABLE`` is cleared.
+
+Four tag pointers follow each other: take, dispatch, record and retirement.
+Every job is dispatched to the reader in tag order, a job that failed
+validation included, with its status in ``kvq_job_t``. A job is marked done by
+the writer's ``writer_fe_done`` report. Its record then takes the status,
+``PAGES`` and ``NONFINITE`` of that report, except for a job that failed
+validation, which keeps its own status with zero pages.
+
+The record of the oldest done job is issued to the writer as one
+``completion_t``. Several records can wait for their B responses. The B
+response advances ``COMP_TAIL``, frees the tag, sets the interrupt causes and
+counts ``PERF_JOBS`` when it is OKAY.
+
+Completion slots are reserved with a flop that holds the slot past the next
+reservation, so the ring wrap is not on the take path. A take is allowed while
+that slot differs from ``COMP_HEAD``, which keeps at most ``COMP_SIZE`` − 1
+records unread or reserved.
+
+Interrupt, errors and counters
+------------------------------
+
+``DONE`` and ``ERROR`` set on a record's OKAY response, and ``FATAL`` when a
+halt completes. ``irq`` is registered from the next values of
+``IRQ_STATUS`` and ``IRQ_ENABLE``, so it follows them in the same cycle.
+
+The capture register takes one error event a cycle. A failing descriptor beat
+is registered with its ring index and its address is formed a cycle later.
+When events meet in one cycle the descriptor read wins, then the reader, the
+page buffer and the writer, and the others are dropped as later failures
+would be. ``ERR_INFO.JOB`` reads 0 for a descriptor read.
+
+``PERF_PAGES``, ``PERF_READ_BEATS`` and ``PERF_WRITE_BEATS`` count the pulses
+of ``writer_fe_page_done``, ``buffer_fe_read_beat`` and
+``writer_fe_write_beat``. A clear wins over a count in the same cycle.
+
+Fatal halt
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Behaviour
+   * - ``RUN``
+     - A descriptor beat answered SLVERR or DECERR, or a record's B response
+       other than OKAY, records ``FATAL_INFO`` and moves to ``DRAIN``. The
+       check stages and the descriptor buffer are flushed in the same cycle
+   * - ``DRAIN``
+     - No fetch and no take. Jobs in the table are dispatched, finish and
+       write their records. Descriptor beats still outstanding are dropped.
+       With the table empty and no descriptor read outstanding, ``ENABLE``
+       clears, ``FATAL`` sets and the fetch pointer returns to ``DESC_HEAD``
+   * - ``STOPPED``
+     - ``STATUS.HALTED`` reads 1. A write of ``ENABLE`` = 1 returns to ``RUN``
+
+A completion error takes the failing slot, ``COMP_TAIL`` before it advances,
+and wins over a descriptor error in the same cycle. Later failures of the same
+halt leave ``FATAL_INFO`` alone.
+
+Unit clocks
+-----------
+
+The four enables are one registered signal, high in the cycle after any of:
+
+* ``ENABLE`` set, no halt under way and ``DESC_HEAD`` different from
+  ``DESC_TAIL``
+* a descriptor request pending, a read under way, or a descriptor in the check
+  stages or the buffer
+* a job in the table
+* any of the four unit idle flags low
+
+The enables rise one edge after a doorbell or ``ENABLE`` write, so the unit
+clocks tick from the second edge after it. After the last B response of a
+record the job count and the writer's idle flag change one edge later, and the
+enables fall on the next edge, so the third edge after the response does not
+reach the units. This holds only while the writer reports the B and its idle
+flag from flops set on the edge of the response. While reset is held the
+enables are forced high, so that the gated units are clocked in reset.
+``STATUS.ASLEEP`` reads 1 when the enables are low.
+
+Timing
+------
+
+``make synth-kvq-unit-frontend`` synthesizes the front end alone at the slow
+corner with the engine's constraints in unit mode. It meets 2,500 ps with
+603 ps of slack on the netlist and 265 ps in the layout estimate, where the
+worst figure is the output budget of the unit enables. The worst path between
+registers runs from the descriptor ring base through the error address adder
+into the capture register (285 ps in the estimate). The take is not on it,
+because the completion slot test compares two flops.
+
+Checker
+-------
+
+``shr_kvq_frontend_checker`` is bound into every instance of the front end. It
+asserts:
+
+* reset: no APB response, ``irq`` or valid output, and all unit enables high
+* APB: setup before access, a stable access, no wait state, ``pslverr`` only
+  with ``pready``
+* stable payloads under valid on the descriptor request, the dispatch and the
+  completion record, and 64-byte aligned request and record addresses
+* the descriptor credit equals the reads under way, the check stages and the
+  buffer, and never exceeds two
+* the job count stays within four, with the undispatched and unwritten counts
+  below it, and a take only with room and no halt
+* tags given in turn, dispatch and retirement in take order, records in take
+  order with the descriptor's cookie, opcode and index, an invalid job's
+  record with its status and zero pages, and record words 3 to 15 zero
+* a completion B only for a record already sent, and unread plus reserved
+  slots below ``COMP_SIZE``
+* ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE``, and ``DONE`` or ``ERROR`` set
+  only after a record's B
+* the four enables equal, nothing outstanding and every unit idle while they
+  are low, a descriptor request only after two enabled cycles, and the enables
+  low one edge after the block has nothing left
+* the first error kept, an event taken into an empty or cleared capture, and a
+  clear that drops ``VALID``
