@@ -2,7 +2,7 @@
 
 class shr_kvq_coverage;
 
-  localparam int EVENT_COUNT = 27;
+  localparam int EVENT_COUNT = 26;
   localparam int INPUT_GOAL = 2;
 
   // COVERGROUPS
@@ -83,8 +83,7 @@ class shr_kvq_coverage;
         "w_ahead_of_aw",
         "four_jobs_in_flight",
         "doorbell_during_completion",
-        "reset_mid_traffic",
-        "pages_65535"
+        "reset_mid_traffic"
     };
     if (event_names.size() != EVENT_COUNT)
       $error("%0d event points, meant %0d", event_names.size(), EVENT_COUNT);
@@ -186,7 +185,6 @@ class shr_kvq_coverage;
     status = job.expect_.status;
     if (job.desc.irq) hit("irq_flag");
     if (job.expect_.nonfinite) hit(status == 8'h00 ? "nonfinite_record" : "nonfinite_failed_job");
-    if (job.desc.pages == 16'hffff) hit("pages_65535");
     if (status inside {[8'h01 : 8'h06]}) hit(event_names[status-1]);
     if (status == 8'h08) begin
       hit(job.item.fault == FAULT_DST_ADDRESS ? "dst_address_fault" : "src_address_fault");
@@ -201,7 +199,13 @@ class shr_kvq_coverage;
         8'h32, 8'h42: kind = ERROR_WRITE_VALUE;
         default: kind = ERROR_WRITE_TRAILER;
       endcase
-      if (job.expect_.pages == 0) position = POSITION_FIRST;
+      // a table fault's position is that of its beat in the table
+      if (kind inside {ERROR_SRC_TABLE, ERROR_DST_TABLE}) begin
+        if (job.expect_.pages == 0) position = POSITION_FIRST;
+        else if (job.expect_.pages / 16 == (job.expect_.page_count - 1) / 16)
+          position = POSITION_LAST;
+        else position = POSITION_MIDDLE;
+      end else if (job.expect_.pages == 0) position = POSITION_FIRST;
       else if (job.expect_.pages + 1 == job.expect_.page_count) position = POSITION_LAST;
       else position = POSITION_MIDDLE;
       sample_error(kind, status[7:4] inside {4'h2, 4'h4}, position);

@@ -220,10 +220,12 @@ class shr_kvq_env;
         default: desc.dst_pool += 64 * 64'(rng.range(1, 7));
       endcase
       default: begin
-        // the table's last entry ends past 2^40 by whole beats
-        if (rng.chance(50)) desc.src_table = ADDR_LIMIT - 64 * 64'(rng.range(0, 3));
-        else desc.dst_table = ADDR_LIMIT - 64 * 64'(rng.range(0, 3));
-        if (desc.pages < 17) desc.pages = 16'd17;
+        // the table's last entry ends past 2^40, by a beat or a few
+        int beats;
+        beats = rng.range(0, 3);
+        if (rng.chance(50)) desc.src_table = ADDR_LIMIT - 64 * 64'(beats);
+        else desc.dst_table = ADDR_LIMIT - 64 * 64'(beats);
+        if (int'(desc.pages) <= 16 * beats) desc.pages = 16'(16 * beats + rng.range(1, 16));
       end
     endcase
   endfunction

@@ -85,6 +85,9 @@ class shr_kvq_job_item;
 
   constraint c_format {format inside {[0 : 1]};}
 
+  constraint c_pages_range {pages inside {[1 : 65535]};}
+
+  // Tests that set the page count themselves turn this one off.
   constraint c_pages {
     pages inside {[1 : 40]};
     pages dist {

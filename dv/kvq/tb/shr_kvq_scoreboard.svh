@@ -391,7 +391,10 @@ class shr_kvq_scoreboard extends shr_error_sink;
     read_beats++;
     job = read.job;
     if (resp != 2'b00) coverage.hit(resp == 2'b11 ? "read_decerr" : "read_slverr");
-    if (job == null) return;
+    if (job == null) begin
+      if (resp != 2'b00) coverage.hit("descriptor_read_error");
+      return;
+    end
     if (read.is_page) begin
       if (job.first_page_beat == 0) begin
         job.first_page_beat  = cycle;

@@ -54,6 +54,7 @@ class shr_kvq_tests;
   function shr_kvq_job_item item_of(kvq_data_e data, int format, int pages, int tokens);
     shr_kvq_job_item item;
     item = env.new_item();
+    item.c_pages.constraint_mode(0);
     if (!item.randomize() with {
           data == local:: data;
           format == local:: format;

@@ -5,6 +5,7 @@ function shr_kvq_job_item fault_item(kvq_fault_e fault, kvq_position_e position,
   shr_kvq_job_item item;
   item = env.new_item();
   item.c_fault.constraint_mode(0);
+  item.c_pages.constraint_mode(0);
   if (!item.randomize() with {
         fault == local:: fault;
         position == local:: position;
@@ -291,48 +292,53 @@ task fatal_descriptor();
   env.run_batch();
 endtask
 
-// A completion write error: the jobs in the job table finish, then the
-// block halts; it restarts at the first descriptor not taken.
+// A completion write error, DECERR then SLVERR: the jobs in the job table
+// finish, then the block halts; it restarts at the first descriptor not taken.
 task fatal_completion();
-  shr_kvq_job failing;
-  logic [31:0] head;
-  mask_fatal();
-  void'(env.post_item(clean_item(4)));
-  failing = env.post_item(clean_item(6));
-  repeat (4) void'(env.post_item(clean_item(6)));
-  env.memory.add_write_error(env.comp_base + 64 * (scoreboard.next_comp_index + 1), 64, 2'b11);
-  env.doorbell();
-  wait_job(failing, 100000);
-  repeat (2000) @(posedge env.axi.clk);
-  env.registers.read(KVQ_REG_DESC_HEAD, head);
-  check_halt(failing.comp_index, 1, int'(head[15:0]));
+  for (int decerr = 1; decerr >= 0; decerr--) begin
+    shr_kvq_job failing;
+    logic [31:0] head;
+    mask_fatal();
+    scoreboard.fatal_seen = 0;
+    void'(env.post_item(clean_item(4)));
+    failing = env.post_item(clean_item(6));
+    repeat (4) void'(env.post_item(clean_item(6)));
+    env.memory.add_write_error(
+        env.comp_base + 64 * ((scoreboard.next_comp_index + 1) % env.comp_size), 64,
+        decerr ? 2'b11 : 2'b10);
+    env.doorbell();
+    wait_job(failing, 100000);
+    repeat (2000) @(posedge env.axi.clk);
+    env.registers.read(KVQ_REG_DESC_HEAD, head);
+    check_halt(failing.comp_index, 1, int'(head[15:0]));
 
-  // jobs taken before the halt have their records, the rest wait for the restart
-  if (int'(head[15:0]) <= failing.desc_index) begin
-    scoreboard.error($sformatf(
-                     "DESC_HEAD %0d at or before the failing job's descriptor %0d",
-                     head[15:0],
-                     failing.desc_index
-                     ));
-  end
-  foreach (scoreboard.jobs[i]) begin
-    shr_kvq_job job;
-    job = scoreboard.jobs[i];
-    if (job.completed != (job.desc_index < int'(head[15:0]))) begin
+    // jobs taken before the halt have their records, the rest wait for the restart
+    if (int'(head[15:0]) <= failing.desc_index) begin
       scoreboard.error($sformatf(
-                       "job %0d at descriptor %0d %s its record with DESC_HEAD %0d",
-                       job.number,
-                       job.desc_index,
-                       job.completed ? "has" : "lacks",
-                       head[15:0]
+                       "DESC_HEAD %0d at or before the failing job's descriptor %0d",
+                       head[15:0],
+                       failing.desc_index
                        ));
     end
+    foreach (scoreboard.jobs[i]) begin
+      shr_kvq_job job;
+      job = scoreboard.jobs[i];
+      if (job.completed != (job.desc_index < int'(head[15:0]))) begin
+        scoreboard.error($sformatf(
+                         "job %0d at descriptor %0d %s its record with DESC_HEAD %0d",
+                         job.number,
+                         job.desc_index,
+                         job.completed ? "has" : "lacks",
+                         head[15:0]
+                         ));
+      end
+    end
+    check_capture(1, decerr, failing.number, 4, env.comp_base + 64 * failing.comp_index);
+    if (!scoreboard.fatal_seen) scoreboard.error("no completion write failed");
+    env.memory.write_errors.delete();
+    restart();
+    env.wait_jobs();
+    void'(env.post_item(clean_item(8)));
+    env.run_batch();
   end
-  check_capture(1, 1, failing.number, 4, env.comp_base + 64 * failing.comp_index);
-  if (!scoreboard.fatal_seen) scoreboard.error("no completion write failed");
-  env.memory.write_errors.delete();
-  restart();
-  env.wait_jobs();
-  void'(env.post_item(clean_item(8)));
-  env.run_batch();
 endtask

@@ -65,7 +65,7 @@ kvq-$(call kvq_test_name,$(1)):
 	  $(if $(filter random-start,$(call kvq_test_name,$(1))),$(call SIM_RANDOM_START,$(call kvq_test_seed,$(1)),shr_kvq)) \
 	  +TEST=$(call kvq_test_name,$(1)) +SEED=$(call kvq_test_seed,$(1)) > $$(KVQ_LOG) 2>&1; \
 	status=$$$$?; \
-	grep -e "^ERROR" -e "target" -e "bound" -e "a page" $$(KVQ_LOG) | head -40; \
+	grep -e "^ERROR" -e "target" -e "(bound" -e "a page" $$(KVQ_LOG) | head -40; \
 	result=$$$$(grep "^$(call kvq_test_name,$(1)): [0-9]* passed, [0-9]* failed$$$$" $$(KVQ_LOG)); \
 	assertions=$$$$(grep -c -e "^ERROR: dv/checkers" -e "^ERROR: rtl/" $$(KVQ_LOG)); \
 	if [ -z "$$$$result" ]; then \
