@@ -29,6 +29,7 @@ module shr_kvq_frontend_checker
     input logic                                reader_fe_err_valid,
     input logic                                buffer_fe_err_valid,
     input logic                                writer_fe_err_valid,
+    input err_event_t                          writer_fe_err,
     input logic                                buffer_fe_read_beat,
     input logic                                writer_fe_write_beat,
     input logic                                writer_fe_page_done,
@@ -300,6 +301,10 @@ module shr_kvq_frontend_checker
   ));
   err_cleared :
   assert property (write_err_info && !err_event_valid |=> !err_valid);
+  // A record's write error names the retired tag, so it must come with the B.
+  err_completion_with_b :
+  assert property (writer_fe_err_valid && writer_fe_err.write &&
+      writer_fe_err.source == 4'(WPOINT_COMPLETION) |-> record_b);
   err_any_source :
   assert property (reader_fe_err_valid || buffer_fe_err_valid || writer_fe_err_valid |->
       err_event_valid);
@@ -333,6 +338,7 @@ bind shr_kvq_frontend shr_kvq_frontend_checker u_frontend_checker (
     .reader_fe_err_valid   (reader_fe_err_valid),
     .buffer_fe_err_valid   (buffer_fe_err_valid),
     .writer_fe_err_valid   (writer_fe_err_valid),
+    .writer_fe_err         (writer_fe_err),
     .buffer_fe_read_beat   (buffer_fe_read_beat),
     .writer_fe_write_beat  (writer_fe_write_beat),
     .writer_fe_page_done   (writer_fe_page_done),

@@ -312,6 +312,8 @@ module shr_kvq_frontend
   resp_t desc_err_resp_q;
   ring_index_t desc_err_index_q;
   err_event_t desc_err;
+  err_event_t writer_err;
+  logic writer_err_completion;
   logic err_event_valid;
   err_event_t err_event;
 
@@ -335,13 +337,19 @@ module shr_kvq_frontend
     desc_err.addr = {desc_base, {RING_BASE_LSB{1'b0}}} +
         {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, desc_err_index_q, {RING_BASE_LSB{1'b0}}};
 
+    // The writer does not know the tag of a record. Its event comes with the
+    // record's B response, so the tag is the one being retired.
+    writer_err = writer_fe_err;
+    writer_err_completion = writer_fe_err.write && writer_fe_err.source == 4'(WPOINT_COMPLETION);
+    if (writer_err_completion) writer_err.job = job_retire;
+
     err_event_valid = 1'b1;
     if (desc_err_valid_q) err_event = desc_err;
     else if (reader_fe_err_valid) err_event = reader_fe_err;
     else if (buffer_fe_err_valid) err_event = buffer_fe_err;
     else begin
       err_event_valid = writer_fe_err_valid;
-      err_event = writer_fe_err;
+      err_event = writer_err;
     end
   end
 
