@@ -103,7 +103,9 @@ The capture register takes one error event a cycle. A failing descriptor beat
 is registered with its ring index and its address is formed a cycle later.
 When events meet in one cycle the descriptor read wins, then the reader, the
 page buffer and the writer, and the others are dropped as later failures
-would be. ``ERR_INFO.JOB`` reads 0 for a descriptor read.
+would be. ``ERR_INFO.JOB`` reads 0 for a descriptor read. The writer's event
+for a record carries no tag, and comes with the record's B response, so the
+front end gives it the tag of the job retired in that cycle.
 
 ``PERF_PAGES``, ``PERF_READ_BEATS`` and ``PERF_WRITE_BEATS`` count the pulses
 of ``writer_fe_page_done``, ``buffer_fe_read_beat`` and
