@@ -102,21 +102,26 @@ module tb_kvq_quant;
     buffer_quant_half_valid <= 1'b1;
   endtask
 
-  // Drain reads return two edges after the request, with the word the slot
-  // held at the request.
-  logic  read_stage_valid;
-  data_t read_stage_data;
+  // Drain reads return BUFFER_READ_LATENCY edges after the request, with the
+  // word the slot held at the request.
+  logic  read_pipe_valid[BUFFER_READ_LATENCY];
+  data_t read_pipe_data [BUFFER_READ_LATENCY];
+
+  assign buffer_quant_read_valid = read_pipe_valid[BUFFER_READ_LATENCY-1];
+  assign buffer_quant_read_data  = read_pipe_data[BUFFER_READ_LATENCY-1];
 
   task automatic buffer_edge();
     if (quant_buffer_read_valid === 1'b1 && !slot_held[quant_buffer_read_slot])
       fail($sformatf("drain read of slot %0d, which the unit does not hold", quant_buffer_read_slot
            ));
-    read_stage_valid <= quant_buffer_read_valid;
-    read_stage_data  <= 'x;
+    for (int stage = BUFFER_READ_LATENCY - 1; stage > 0; stage--) begin
+      read_pipe_valid[stage] <= read_pipe_valid[stage-1];
+      read_pipe_data[stage]  <= read_pipe_data[stage-1];
+    end
+    read_pipe_valid[0] <= quant_buffer_read_valid === 1'b1;
+    read_pipe_data[0]  <= 'x;
     if (quant_buffer_read_valid === 1'b1)
-      read_stage_data <= scenario.items[slot_item[quant_buffer_read_slot]].words[quant_buffer_read_word];
-    buffer_quant_read_valid <= read_stage_valid;
-    buffer_quant_read_data  <= read_stage_data;
+      read_pipe_data[0] <= scenario.items[slot_item[quant_buffer_read_slot]].words[quant_buffer_read_word];
 
     // Frees come in ring order
     if (running && quant_reader_free === 1'b1) begin
@@ -297,8 +302,7 @@ module tb_kvq_quant;
     if (!rst_n) begin
       buffer_quant_half_valid <= 1'b0;
       buffer_quant_half <= '0;
-      read_stage_valid <= 1'b0;
-      buffer_quant_read_valid <= 1'b0;
+      foreach (read_pipe_valid[stage]) read_pipe_valid[stage] <= 1'b0;
       writer_quant_header_ready <= 1'b0;
       writer_quant_beat_ready <= 1'b0;
       header_waiting <= 1'b0;
