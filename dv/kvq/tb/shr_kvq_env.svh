@@ -453,7 +453,29 @@ class shr_kvq_env;
     end
     repeat (20) @(posedge axi.clk);
     registers.check(KVQ_REG_COMP_TAIL, 32'(scoreboard.next_comp_index), 32'h0000_ffff);
+    if (unrung.size() == 0) begin
+      registers.check(KVQ_REG_DESC_HEAD, 32'(desc_tail), 32'h0000_ffff);
+      check_idle("after a batch", 32);
+    end
     registers.write(KVQ_REG_COMP_HEAD, 32'(scoreboard.next_comp_index));
+  endtask
+
+  // No unit clock edge in a window once the block has gone idle, and
+  // STATUS reads ASLEEP.
+  task check_idle(string when, int cycles = 200);
+    longint unsigned edges;
+    repeat (8) @(posedge axi.clk);
+    registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_0077);
+    edges = shr_kvq_power_pkg::all_unit_edges();
+    repeat (cycles) @(posedge axi.clk);
+    if (shr_kvq_power_pkg::all_unit_edges() != edges) begin
+      scoreboard.error($sformatf(
+                       "%0d unit clock edges in %0d idle cycles %s",
+                       shr_kvq_power_pkg::all_unit_edges() - edges,
+                       cycles,
+                       when
+                       ));
+    end
   endtask
 
   task run_batch(int limit = 0);
@@ -489,7 +511,7 @@ class shr_kvq_env;
 
   // Final checks and the closing line.
   task finish();
-    repeat (20) @(posedge axi.clk);
+    check_idle("at the end");
     if (monitor.reads_outstanding() != 0) begin
       scoreboard.error($sformatf("%0d reads outstanding at the end", monitor.reads_outstanding()));
     end

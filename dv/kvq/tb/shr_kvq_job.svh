@@ -186,6 +186,7 @@ class shr_kvq_job;
 
   // READS SEEN
   int next_read;  // page * 16 + half * 8 + burst of the next page read
+  int next_write;  // page * 9 + burst of the next frame write
   int src_beats_read;
   int dst_beats_read;
   longint unsigned bytes_read;
@@ -214,6 +215,7 @@ class shr_kvq_job;
 
   function new();
     next_read = 0;
+    next_write = 0;
     src_beats_read = 0;
     dst_beats_read = 0;
     bytes_read = 0;

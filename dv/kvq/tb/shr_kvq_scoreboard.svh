@@ -424,7 +424,10 @@ class shr_kvq_scoreboard extends shr_error_sink;
     end else begin
       frame_bytes += 64 * beats;
       write.job = observe_frame_write(addr, beats, data);
-      if (write.job != null) write.job.bursts_open++;
+      if (write.job != null) begin
+        write.job.bursts_open++;
+        order_write(write.job, addr, beats);
+      end
     end
     writes_open.push_back(write);
   endfunction
@@ -470,6 +473,33 @@ class shr_kvq_scoreboard extends shr_error_sink;
       end
     end
     return owner;
+  endfunction
+
+  // A job's bursts go out page by page: K as four bursts, V as four, then the
+  // five-beat trailer, each in address order.
+  function void order_write(shr_kvq_job job, longint unsigned addr, int beats);
+    longint unsigned wanted;
+    int page;
+    int burst;
+    page  = job.next_write / 9;
+    burst = job.next_write % 9;
+    if (page >= job.dst_frames.size()) begin
+      error($sformatf("job %0d wrote %h after the trailer of its last page", job.number, addr));
+      return;
+    end
+    wanted = job.dst_frames[page] + 512 * burst;
+    if (addr != wanted || beats != (burst == 8 ? 5 : 8)) begin
+      error($sformatf(
+            "job %0d wrote %0d beats at %h, expected page %0d burst %0d at %h",
+            job.number,
+            beats,
+            addr,
+            page,
+            burst,
+            wanted
+            ));
+    end
+    job.next_write++;
   endfunction
 
   // The first differing byte of a line, with the part of the frame it lies in.

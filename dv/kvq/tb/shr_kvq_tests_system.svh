@@ -49,23 +49,6 @@ task reset_traffic();
 endtask
 
 // POWER
-// No unit clock edge in a window after the block has gone idle.
-task check_idle(string when, int cycles = 200);
-  longint unsigned edges;
-  repeat (8) @(posedge env.axi.clk);
-  env.registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_0007);
-  edges = shr_kvq_power_pkg::all_unit_edges();
-  repeat (cycles) @(posedge env.axi.clk);
-  if (shr_kvq_power_pkg::all_unit_edges() != edges) begin
-    scoreboard.error($sformatf(
-                     "%0d unit clock edges in %0d idle cycles %s",
-                     shr_kvq_power_pkg::all_unit_edges() - edges,
-                     cycles,
-                     when
-                     ));
-  end
-endtask
-
 // Unit clocks stopped between jobs, a doorbell during the previous job's
 // completion write, and the lanes' operand loads against valid words.
 task power();
@@ -73,11 +56,11 @@ task power();
   shr_kvq_job second;
   int waited;
   real ratio;
-  check_idle("after configuration");
+  env.check_idle("after configuration");
   for (int format = 0; format < 2; format++) begin
     void'(post_of(DATA_WIDE, format, 6, env.rng.range(1, 16)));
     env.run_batch();
-    check_idle($sformatf("after a job in format %0d", format));
+    env.check_idle($sformatf("after a job in format %0d", format));
   end
 
   // the next doorbell lands while the completion record is being written
@@ -92,7 +75,7 @@ task power();
   second = post_of(DATA_PLACED, 1, 3, 7);
   env.doorbell();
   env.wait_jobs();
-  check_idle("after a doorbell during a completion write");
+  env.check_idle("after a doorbell during a completion write");
 
   ratio = real'(shr_kvq_power_pkg::operand_loads) / real'(shr_kvq_power_pkg::valid_words);
   $display(

@@ -1,0 +1,276 @@
+Shrike-KVQ test plan
+====================
+
+The quantizer is verified at its ports. The top-level testbench drives the
+whole block through AXI4 and APB4 and compares every byte it writes with the
+quantizer's transaction-level reference model, which was written from the
+interface specification without the RTL. The model is checked in turn by an
+independent NumPy implementation on fixed seeds (``make check-kvq-model``).
+Bound checkers carry each unit's handshake and invariant assertions into every
+run, and their failures count as test failures.
+
+The testbench shares its memory model, memory image, APB driver, random
+source and interfaces with the engine's. The memory answers reads after 300
+cycles, can stall every channel at random, returns bursts of different IDs
+out of order with their beats interleaved, and answers SLVERR or DECERR in
+error ranges. It is reset with the block.
+
+Every test is a make target ``kvq-NAME`` with its own fixed seed, and ``make
+test`` runs them all. Each ends with the line ``NAME: N passed, M failed``.
+The same testbench builds under Verilator (``make kvq-tb-verilator``, then
+``make kvq-verilator-NAME``) for line and branch coverage.
+
+Stimulus
+--------
+
+Each job comes from one ``randomize()`` of a job item, whose named
+constraint blocks give the format, the page count, the valid tokens of the
+last page, the data profile and the injected fault. Tests turn blocks off or
+add inline constraints. Source data is written procedurally, half by half,
+because the simulator's solver is slow and mishandles arrays. The profiles
+are:
+
+- the memory's hashed fill, values near 1.0;
+- exponents over a wide span, so that codes reach subnormals and zero;
+- the largest or smallest exponents, so that the scale tops out or clamps to
+  −126;
+- ordinary halves with infinities, NaNs and subnormals placed among them,
+  also in masked tokens;
+- zeros, subnormals, infinities and NaNs everywhere;
+- one half of each page all zeros, all NaNs, or subnormals only.
+
+Every job takes fresh tables and frames, and its frame numbers are shuffled,
+so each read and write belongs to exactly one job.
+
+Checks in every test
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - What is compared
+   * - Frame contents
+     - Every K code, V code and trailer beat written against the model's
+       lines for the job, bit for bit. A line outside every job's expected
+       lines and undefined ranges is an error, and so is a line written
+       twice. The K codes of a page whose V read failed are compared when
+       they are written.
+   * - Completion records
+     - Each record against the model's, in job order, at ``COMP_BASE + 64 ×
+       index``, after every expected line of the job is written, every
+       burst of the job answered and every read of the job returned.
+   * - Read order
+     - Descriptor reads on ID 64 inside the ring, one beat. Block-table reads
+       on ID 65, one beat, in ascending order for each table, never past the
+       beat holding entry n − 1. Page reads as 8-beat bursts in page order,
+       K then V, in address order, each once, only after both table beats
+       that map the page. Burst b of a half on an ID with ``ID mod 8 = b``,
+       and every burst of a half on one half-slot. Every read of a job before
+       any read of a later job.
+   * - Reads of failed jobs
+     - No read for a job that failed validation. No page read at or past the
+       failing page of a table error or address fault, and none more than
+       four pages past a failing K or V read.
+   * - Write order
+     - A job's bursts page by page: four 8-beat K bursts, four 8-beat V
+       bursts and the 5-beat trailer, each in address order.
+   * - AXI rules
+     - INCR bursts of 64-byte beats, 1 to 8 beats, no 512-byte crossing,
+       ``axcache`` 3 and ``axprot`` 0, write ID 0 with every strobe set,
+       ``wlast`` and ``rlast`` on the last beat, payloads held until ready,
+       no read ID reused while outstanding.
+   * - Reset levels
+     - Valid, ready, ``pready``, ``pslverr`` and ``irq`` low in reset and in
+       the two cycles after ``rst_n`` rises. ``rready`` and ``bready`` high
+       from then on.
+   * - Interrupt
+     - The pin follows the enabled causes, and ``IRQ_STATUS`` holds ``DONE``
+       and ``ERROR`` as the records predict.
+   * - Idle
+     - After every batch of jobs and at the end, ``STATUS`` reads ``ASLEEP``
+       and no gated unit clock has an edge for 32 cycles (200 at the end).
+   * - Registers after jobs
+     - ``COMP_TAIL`` and ``DESC_HEAD`` after each batch. The four counters
+       against the traffic seen, in the tests that call for them.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - What it runs and checks
+   * - ``kvq-smoke``
+     - Two short jobs, one in each format, and the counters.
+   * - ``kvq-standard``
+     - The standard job: 2,048 pages, E4M3, nine valid tokens in the last
+       page, 300-cycle memory with no backpressure. Fails when doorbell to
+       completion record (its B) exceeds 290,000 cycles, when valid read
+       beats fill less than 90% of the cycles from the first page beat to the
+       last, when bytes read fall below the pages, block tables and
+       descriptor or exceed them by more than 1%, or when frame bytes written
+       differ from 2,048 × 4,416 or record bytes from 64. Prints each figure.
+   * - ``kvq-formats``
+     - Every data profile in both formats, four jobs a batch.
+   * - ``kvq-one-token``
+     - Last pages with one valid token, with infinities and NaNs in the
+       masked tokens, in both formats.
+   * - ``kvq-special-halves``
+     - Halves of zeros only, NaNs only and subnormals only (scale 0).
+   * - ``kvq-placed-specials``
+     - Infinities, NaNs and subnormals placed in halves of ordinary values,
+       values everywhere special, and extreme exponents.
+   * - ``kvq-back-to-back``
+     - 32 one-page jobs in one batch, the format changing between them.
+       Prints the cycles a page from the first page beat to the last record.
+   * - ``kvq-random-mix-1``, ``-2``, ``-3``
+     - 28 random jobs in batches of one to six, with random stalls on every
+       channel, reordered and interleaved read bursts and long ``awready``
+       holds. Mix 3 adds random faults of every kind.
+   * - ``kvq-validation``
+     - Each validation rule between clean jobs, with its status, ``PAGES``
+       = 0, its record in job order and no read for it.
+   * - ``kvq-read-errors``
+     - SLVERR and DECERR on a K and on a V burst at the first, a middle and
+       the last page, on the second of five jobs, so that four are in
+       flight and a fifth waits. The later jobs are checked bit for bit,
+       and the capture registers after each batch.
+   * - ``kvq-table-errors``
+     - Block-table errors on either table at the first, a middle and the last
+       beat, both responses, under random backpressure. The page count comes
+       from the model.
+   * - ``kvq-address-fault``
+     - Source and destination frames whose last byte passes 2^40 while the
+       first does not, and the largest frame number, at each position.
+   * - ``kvq-write-errors``
+     - SLVERR and DECERR on K, V and trailer bursts at each position, with
+       the capture registers.
+   * - ``kvq-write-error-long``
+     - A write error on page 1 of a 2,048-page job. Fails when the job reads
+       more than eight half-slots and a table beat of each table after the
+       failing response.
+   * - ``kvq-table-end``
+     - Jobs of 1 and 2,048 pages with unmapped memory (DECERR) just past
+       each table. Both must succeed.
+   * - ``kvq-nonfinite-error``
+     - Jobs failing at a middle page with an infinity before the failing
+       page (flag set) or after it (flag clear).
+   * - ``kvq-fatal-descriptor``
+     - A descriptor read error while an earlier job runs. That job completes,
+       then the block halts with ``FATAL_INFO``, ``DESC_HEAD``, the capture
+       registers and the interrupt checked, and runs the failing descriptor
+       after software clears ``FATAL`` and sets ``ENABLE``.
+   * - ``kvq-fatal-completion``
+     - A completion write error (DECERR, then SLVERR) with four more jobs
+       posted. The jobs taken before the halt have their records, the rest
+       none until the restart.
+   * - ``kvq-reset``
+     - Reset with reads landing, with a half draining and with a write burst
+       half sent, the memory reset with the block. The first access after
+       each release starts in the first cycle (an ID read, or a doorbell
+       that must be ignored because the rings are off), then a job runs.
+   * - ``kvq-power``
+     - Idle windows between jobs with no unit clock edge, a doorbell during
+       the previous job's completion write, and the conversion lanes' operand
+       loads, which fail when they exceed valid words by more than 2%.
+   * - ``kvq-registers``
+     - Reset values, read-only registers, reserved bits, strobes, unlisted
+       offsets, refused ring sizes and ring writes while enabled, ``pslverr``
+       in each case, and the clear of the counters.
+   * - ``kvq-random-start``
+     - The smoke jobs with every flop of the block starting from a random
+       value.
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Finding
+     - Top-level test or check
+     - Cover points
+   * - 1: V read error after K was written
+     - ``kvq-read-errors`` (V at the first, a middle and the last page, the
+       K codes of the failing page compared if written, the next jobs bit for
+       bit)
+     - ``ERROR_READ_VALUE`` positions
+   * - 2: block-table error stopped issue at a timing-dependent page
+     - ``kvq-table-errors`` under random backpressure, ``kvq-random-mix-3``
+     - ``ERROR_SRC_TABLE``, ``ERROR_DST_TABLE`` positions
+   * - 3: failed job freed its tag with reads outstanding, write error did
+       not stop the reader
+     - ``kvq-read-errors`` (four jobs in flight and a fifth waiting); the
+       scoreboard refuses a record with a read of its job outstanding;
+       ``kvq-write-error-long``
+     - ``four_jobs_in_flight``
+   * - 4: infinities, NaNs and subnormals set the scale
+     - ``kvq-placed-specials``, ``kvq-special-halves``
+     - ``kvq_input``
+   * - 5: E4M3 infinity rule against the NumPy check
+     - ``make check-kvq-model``; infinities of both signs in E4M3 in
+       ``kvq-placed-specials``
+     - ``E4M3.INPUT_WITH_INFINITY``
+   * - 7: table lookahead read past the table end
+     - ``kvq-table-end``
+     -
+   * - 8: non-finite flag of a failed job
+     - ``kvq-nonfinite-error``
+     - ``nonfinite_failed_job``
+   * - 9: descriptor read error during an earlier job
+     - ``kvq-fatal-descriptor``
+     - ``descriptor_read_error``
+   * - 10: address fault tested the frame start only
+     - ``kvq-address-fault``
+     - ``address_fault_wrap``
+
+Finding 6 (7-bit read IDs) is met by the ports and checked by every read.
+
+Cover points
+------------
+
+Covergroups are sampled in both simulators, and each bin also has a hit
+counter that every test prints, because the simulators' own coverage figures
+are not portable. ``make kvq-cover-points`` sums the counters over the suite
+and fails on any bin below its goal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Point
+     - Bins
+     - Goal per bin
+   * - ``kvq_input``
+     - Format crossed with the input class of a half: ordinary, zeros only,
+       NaNs only, subnormals only, with an infinity, with a NaN, with a
+       subnormal, a special in a masked token only
+     - 2
+   * - ``kvq_tokens``
+     - Valid tokens of the last page, 1 to 16, in jobs that succeed
+     - 1
+   * - ``kvq_error``
+     - Source table, destination table, K, V, K write, V write and trailer
+       write errors crossed with SLVERR and DECERR
+     - 1
+   * - ``kvq_error_position``
+     - The same kinds crossed with the first, a middle and the last page
+       (the beat, for a table)
+     - 1
+   * - ``kvq_slot``
+     - Half-slot of each half, from its ARID
+     - 4
+   * - ``kvq_event``
+     - Each validation rule, either address fault, a frame that wraps past
+       2^40, descriptor reads and their errors, completion write errors of
+       each response, read errors of each response, the non-finite flag in a
+       successful and a failed job, the ``IRQ`` flag, job boundaries in the
+       read stream, a wrap of the half-slot ring from slot 7 to 0,
+       interleaved and reordered R beats, W ahead of AW, four jobs in flight,
+       a doorbell during a completion write, a reset in mid-traffic
+     - 1
