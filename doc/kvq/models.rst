@@ -215,10 +215,15 @@ missing from what it wrote.
      - Seed 1
    * - ``test-kvq-quant-random-start``
      - Seed 5, every flop of the unit starting from a random value
+   * - ``test-kvq-quant-reset``
+     - Seed 3, a reset after 4,000 beats with halves held and beats waiting,
+       every output valid, ready and free checked low while it is held, then
+       80 new jobs from an empty ring, the first half offered on the unit's
+       first edge out of reset
    * - ``test-kvq-quant-verilator``
      - Seed 1 on a Verilator build (about two minutes to build); not part of
        ``make test``
 
-The unit testbench does not reset the unit in mid-traffic, and it takes the
-end marker's page field as the page count n when the job read clean, which
-the specification leaves to the design.
+The testbench takes the end marker's page field as the page count n when the
+job read clean, which the specification leaves to the design. Every run
+releases reset between edges with the first half already offered.

@@ -352,32 +352,29 @@ module tb_kvq_quant;
       );
   end
 
-  initial begin
-    int jobs;
+  // TEST STEPS
+  task automatic build_scenario(longint unsigned scenario_seed, int jobs);
     int mode;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("NAME=%s", test_name)) test_name = "test-kvq-quant";
-    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 160;
-    void'($value$plusargs("TRACE_FROM=%d", trace_from));
-    void'($value$plusargs("STALL_SCALE=%d", stall_scale));
-    void'($value$plusargs("TRACE_TO=%d", trace_to));
-    rng = new(longint'(seed) + 64'd7);
-    scenario = new(longint'(seed));
-    foreach (slot_held[slot]) slot_held[slot] = 1'b0;
-
+    scenario = new(scenario_seed);
     for (int job = 0; job < jobs; job++) begin
       scenario.stall_percent = (job / 20) % 4 == 3 ? 50 : 0;
       mode = scenario.rng.below(10);
       scenario.add_job(mode < 6 ? 0 : mode - 5);
     end
+  endtask
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+  // Reset ends between edges, with the first half already offered, so that the
+  // unit sees an access on its first edge out of reset.
+  task automatic release_reset();
+    @(negedge clk);
+    rst_n   = 1'b1;
     running = 1'b1;
+    if (can_offer(0)) offer(0);
+  endtask
 
-    // Phases of backpressure: none, light, heavy, beats only, light; halves
-    // arrive late in every fourth group of jobs.
+  // Phases of backpressure: none, light, heavy, beats only, light. Halves
+  // arrive late in every fourth group of jobs.
+  task automatic run_phases(int stop_beats);
     for (int phase = 0; phase < scenario.items.size() / 100 + 1; phase++) begin
       case (phase % 5)
         0: begin
@@ -403,9 +400,63 @@ module tb_kvq_quant;
         end
       endcase
       while (offered < scenario.items.size() && offered < 100 * (phase + 1) &&
-             cycles < WATCHDOG_CYCLES)
+             beats_seen < stop_beats && cycles < WATCHDOG_CYCLES)
       @(posedge clk);
+      if (beats_seen >= stop_beats) break;
     end
+  endtask
+
+  // Reset in mid-traffic: every output low while it is held, then a new
+  // scenario from an empty ring.
+  bit checking_reset = 1'b0;
+
+  always @(posedge clk) begin
+    if (checking_reset && !rst_n &&
+        ({quant_writer_header_valid, quant_writer_beat_valid, quant_buffer_read_valid,
+          quant_reader_free, quant_buffer_half_ready} !== '0))
+      fail("an output valid, ready or free is not low in reset");
+  end
+
+  task automatic reset_in_traffic(int jobs);
+    repeat (rng.below(8)) @(posedge clk);
+    @(negedge clk);
+    $display("reset after %0d of %0d items with %0d slots held, %0d beats, at cycle %0d", offered,
+             scenario.items.size(), offered - freed, beats_seen, cycles);
+    rst_n = 1'b0;
+    running = 1'b0;
+    checking_reset = 1'b1;
+    repeat (4) @(posedge clk);
+    offered = 0;
+    freed = 0;
+    headers_seen = 0;
+    beats_seen = 0;
+    gap = 0;
+    foreach (slot_held[slot]) slot_held[slot] = 1'b0;
+    build_scenario(longint'(seed) + 64'd1000, jobs);
+    release_reset();
+  endtask
+
+  initial begin
+    int jobs;
+    int reset_after;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("NAME=%s", test_name)) test_name = "test-kvq-quant";
+    if (!$value$plusargs("JOBS=%d", jobs)) jobs = 160;
+    if (!$value$plusargs("RESET_AFTER=%d", reset_after)) reset_after = 0;
+    void'($value$plusargs("TRACE_FROM=%d", trace_from));
+    void'($value$plusargs("STALL_SCALE=%d", stall_scale));
+    void'($value$plusargs("TRACE_TO=%d", trace_to));
+    rng = new(longint'(seed) + 64'd7);
+    foreach (slot_held[slot]) slot_held[slot] = 1'b0;
+    build_scenario(longint'(seed), jobs);
+
+    repeat (5) @(posedge clk);
+    release_reset();
+    if (reset_after > 0) begin
+      run_phases(reset_after);
+      reset_in_traffic(jobs / 2);
+    end
+    run_phases(1 << 30);
     stall_scale  = 0;
     header_stall = 0;
     beat_stall   = 0;

@@ -4,12 +4,13 @@ KVQ_QUANT_BUILD := $(KVQ_BUILD)/quant
 KVQ_QUANT_F := dv/kvq/unit/quant/tb.f
 KVQ_QUANT_SEED := 1
 KVQ_QUANT_RANDOM_SEED := 5
+KVQ_QUANT_RESET_SEED := 3
 
 # Tests that fail on a known design fault print their result and do not fail
 # the build. Each one is listed with its reason in the README's known issues.
 KVQ_QUANT_KNOWN_ISSUES :=
 
-UNIT_TESTS += test-kvq-quant test-kvq-quant-random-start
+UNIT_TESTS += test-kvq-quant test-kvq-quant-random-start test-kvq-quant-reset
 
 # $(1) test name, $(2) seed, $(3) extra simulator options
 define kvq_quant_run
@@ -28,13 +29,18 @@ define kvq_quant_run
 	[ $$failed -eq 0 ]
 endef
 
-.PHONY: test-kvq-quant test-kvq-quant-random-start test-kvq-quant-verilator
+.PHONY: test-kvq-quant test-kvq-quant-random-start test-kvq-quant-reset test-kvq-quant-verilator
 test-kvq-quant:
 	$(call kvq_quant_run,test-kvq-quant,$(KVQ_QUANT_SEED))
 
 # The same streams from a random start state of every flop in the unit.
 test-kvq-quant-random-start:
 	$(call kvq_quant_run,test-kvq-quant-random-start,$(KVQ_QUANT_RANDOM_SEED),$(call SIM_RANDOM_START,$(KVQ_QUANT_RANDOM_SEED),shr_kvq_quant))
+
+# A reset in mid-traffic after 4,000 beats, then a new scenario from the first
+# cycle out of reset.
+test-kvq-quant-reset:
+	$(call kvq_quant_run,test-kvq-quant-reset,$(KVQ_QUANT_RESET_SEED),+RESET_AFTER=4000)
 
 # The same testbench built by Verilator, for the coverage runs.
 KVQ_QUANT_VERILATOR := $(KVQ_QUANT_BUILD)/verilator
