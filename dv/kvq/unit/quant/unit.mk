@@ -42,17 +42,21 @@ test-kvq-quant-random-start:
 test-kvq-quant-reset:
 	$(call kvq_quant_run,test-kvq-quant-reset,$(KVQ_QUANT_RESET_SEED),+RESET_AFTER=4000)
 
-# The same testbench built by Verilator, for the coverage runs.
-KVQ_QUANT_VERILATOR := $(KVQ_QUANT_BUILD)/verilator
+# The same testbench built by Verilator. A coverage run passes its own folder,
+# build options (--coverage-line, --coverage-user) and run arguments
+# (+verilator+coverage+file+NAME).
+KVQ_QUANT_VERILATOR ?= $(KVQ_QUANT_BUILD)/verilator
+KVQ_QUANT_VERILATOR_OPTIONS ?=
+KVQ_QUANT_VERILATOR_ARGS ?=
 test-kvq-quant-verilator:
 	@mkdir -p $(KVQ_QUANT_VERILATOR)
 	verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --top-module tb_kvq_quant -o tb_kvq_quant -Mdir $(KVQ_QUANT_VERILATOR) \
-	  -f $(KVQ_QUANT_F) > $(KVQ_QUANT_VERILATOR)/build.log 2>&1 \
+	  $(KVQ_QUANT_VERILATOR_OPTIONS) -f $(KVQ_QUANT_F) > $(KVQ_QUANT_VERILATOR)/build.log 2>&1 \
 	  || { grep -e "%Error" $(KVQ_QUANT_VERILATOR)/build.log | head -20; exit 1; }
 	@log=$(KVQ_QUANT_VERILATOR)/run.log; \
 	$(KVQ_QUANT_VERILATOR)/tb_kvq_quant +SEED=$(KVQ_QUANT_SEED) +NAME=test-kvq-quant-verilator \
-	  +verilator+error+limit+1000 > $$log 2>&1; \
+	  +verilator+error+limit+1000 $(KVQ_QUANT_VERILATOR_ARGS) > $$log 2>&1; \
 	errors=$$(grep -c "%Error" $$log); \
 	result=$$(grep "^test-kvq-quant-verilator: [0-9]* passed, [0-9]* failed$$" $$log); \
 	grep -e "%Error" $$log | head -20; \
