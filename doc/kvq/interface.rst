@@ -335,7 +335,8 @@ is still written in job order, with ``PAGES`` = 0.
 #. 1 ≤ ``LAST_TOKENS`` ≤ 16, else ``BAD_TOKENS``.
 #. The four addresses are aligned as in the table above, else ``BAD_ALIGN``.
 #. Both block tables end at or below 2^40 (``TABLE + 4n`` ≤ 2^40), else
-   ``BAD_ADDRESS``.
+   ``BAD_ADDRESS``. With 64-byte aligned tables this can fail only for
+   n ≥ 17.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -558,7 +559,8 @@ Write errors
 ~~~~~~~~~~~~
 
 A write burst of page p that answers SLVERR or DECERR ends the job with
-``0x30 + w`` or ``0x40 + w``. The block stops reading for the job, writes
+``0x30 + w`` or ``0x40 + w``, taken from the first failing burst of page p in
+write order (K, V, trailer). The block stops reading for the job, writes
 nothing more of it, and lets the bursts already sent complete. ``PAGES`` is
 the number of leading pages whose nine bursts were all answered OKAY. The
 contents of the destination frames from the failing page on are undefined.
