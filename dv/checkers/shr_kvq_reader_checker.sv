@@ -72,6 +72,12 @@ module shr_kvq_reader_checker
   assign job_accept = fe_reader_job_valid && reader_fe_job_ready;
   assign desc_accept = fe_reader_desc_valid && reader_fe_desc_ready;
 
+  logic end_alloc;
+  logic half_alloc;
+
+  assign end_alloc  = reader_buffer_alloc_valid && reader_buffer_alloc.kind == HALF_END;
+  assign half_alloc = reader_buffer_alloc_valid && reader_buffer_alloc.kind != HALF_END;
+
   // AR HANDSHAKE
   logic ar_waiting;
   logic [ID_W+ADDR_W+8-1:0] ar_held;
@@ -236,11 +242,6 @@ module shr_kvq_reader_checker
   logic first_half;  // no half of the oldest job allocated yet
   page_t next_page;  // page of the next K half of the oldest job
   logic value_due;  // the last allocation was K of next_page - 1
-  logic end_alloc;
-  logic half_alloc;
-
-  assign end_alloc = reader_buffer_alloc_valid && reader_buffer_alloc.kind == HALF_END;
-  assign half_alloc = reader_buffer_alloc_valid && reader_buffer_alloc.kind != HALF_END;
   assign oldest = open_jobs[open_head];
 
   always_ff @(posedge clk or negedge rst_n) begin
