@@ -46,10 +46,11 @@ module shr_kvq_reader_table
 
   typedef enum logic [2:0] {
     FETCH_IDLE     = 3'd0,
-    FETCH_SRC_REQ  = 3'd1,
-    FETCH_SRC_WAIT = 3'd2,
-    FETCH_DST_REQ  = 3'd3,
-    FETCH_DST_WAIT = 3'd4
+    FETCH_ADDRESS  = 3'd1,
+    FETCH_SRC_REQ  = 3'd2,
+    FETCH_SRC_WAIT = 3'd3,
+    FETCH_DST_REQ  = 3'd4,
+    FETCH_DST_WAIT = 3'd5
   } fetch_e;
 
   typedef enum logic [1:0] {
@@ -186,9 +187,10 @@ module shr_kvq_reader_table
         FETCH_IDLE: begin
           if (fetch_start) begin
             pairs[write_pair] <= '{state: PAIR_FETCH, drop: 1'b0, job: fetch_slot.job.job};
-            fetch_state <= FETCH_SRC_REQ;
+            fetch_state <= FETCH_ADDRESS;
           end
         end
+        FETCH_ADDRESS: fetch_state <= FETCH_SRC_REQ;
         FETCH_SRC_REQ: if (table_req_taken) fetch_state <= FETCH_SRC_WAIT;
         FETCH_SRC_WAIT: begin
           if (beat_arrival) begin
@@ -216,11 +218,20 @@ module shr_kvq_reader_table
     end
   end
 
-  // Beat pair addresses
+  // Beat pair addresses, added in the cycle after the job is chosen
+  addr_t src_table;
+  addr_t dst_table;
+  logic [BEAT_INDEX_W-1:0] beat;
+
   always_ff @(posedge clk) begin
     if (fetch_start) begin
-      src_addr <= fetch_slot.job.src_table + ADDR_W'({fetch_slot.next_beat, 6'b0});
-      dst_addr <= fetch_slot.job.dst_table + ADDR_W'({fetch_slot.next_beat, 6'b0});
+      src_table <= fetch_slot.job.src_table;
+      dst_table <= fetch_slot.job.dst_table;
+      beat <= fetch_slot.next_beat;
+    end
+    if (fetch_state == FETCH_ADDRESS) begin
+      src_addr <= src_table + ADDR_W'({beat, 6'b0});
+      dst_addr <= dst_table + ADDR_W'({beat, 6'b0});
     end
   end
 
