@@ -163,8 +163,8 @@ module shr_kvq_quant
   end
 
   assign issue_word = drain_active &&
-      (beat_credit_used + beat_need) <= BEAT_COUNT_W'(BEAT_DEPTH) &&
-      (header_credit_used + header_need) <= HEADER_COUNT_W'(HEADER_DEPTH);
+      ({1'b0, beat_credit_used} + {1'b0, beat_need}) <= (BEAT_COUNT_W + 1)'(BEAT_DEPTH) &&
+      ({1'b0, header_credit_used} + {1'b0, header_need}) <= (HEADER_COUNT_W + 1)'(HEADER_DEPTH);
 
   // A half that is not written and an end marker each take one item slot.
   assign end_room = header_credit_used < HEADER_COUNT_W'(HEADER_DEPTH);
@@ -320,9 +320,12 @@ module shr_kvq_quant
   item_t item_s1;
   logic [LANES-1:0][15:0] operand_s1;
   logic slot_done;
+  logic arrive_word;
 
+  // The sideband of a drain read arrives with its data.
+  assign arrive_word = arrive_valid && arrive_item.kind == ITEM_WORD;
   assign operand_load_s1 = buffer_quant_read_valid;
-  assign slot_done = arrive_valid && (arrive_item.kind != ITEM_WORD || arrive_item.word == LAST_WORD);
+  assign slot_done = arrive_valid && (!arrive_word || arrive_item.word == LAST_WORD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
