@@ -14,7 +14,7 @@ from pathlib import Path
 FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent.parent
 # The bounded checks run longest, so they start first.
-PROOFS = ["topk_levels", "axi_rob", "topk_levels_cover", "axi_rob_cover", "axi_rd_issue",
+PROOFS = ["topk_heap", "axi_rob", "topk_heap_cover", "axi_rob_cover", "axi_rd_issue",
           "frontend_jobs", "axi_queue", "fifo", "mul_queue", "walker_hazard"]
 STATUS = re.compile(r"DONE \((\w+), rc=\d+\)")
 

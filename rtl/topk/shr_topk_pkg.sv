@@ -10,7 +10,12 @@ package shr_topk_pkg;
   localparam int unsigned HEAP_SIZE_MIN = 8;
   localparam int unsigned NODE_W = 9;  // heap positions 1 to 256
   localparam int unsigned LEVEL_W = 4;
+  // Proofs narrow the rank with SHR_TOPK_RANK_W to keep the solver's work small.
+`ifdef SHR_TOPK_RANK_W
+  localparam int unsigned RANK_W = `SHR_TOPK_RANK_W;
+`else
   localparam int unsigned RANK_W = 32;
+`endif
   localparam int unsigned ENTRY_W = RANK_W + PAGE_W;
 
   // Gap between operations: the RAM level takes two reads and one write through one port.
