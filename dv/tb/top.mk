@@ -176,6 +176,8 @@ COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_FIRST := cover-wide cover-shapes standard random append-random limits
 COVERAGE_TESTS = $(COVERAGE_FIRST) \
   $(filter-out $(COVERAGE_FIRST),$(foreach test,$(TOP_TEST_SEEDS),$(call top_test_name,$(test))))
+# Unit testbenches that run on Verilator add their data as unit-NAME.dat.
+COVERAGE_UNIT_DATA = $(addprefix $(TB_COVERAGE_DIR)/unit-,$(addsuffix .dat,$(COVERAGE_UNIT_RUNS)))
 LCOV_FLAGS := --rc branch_coverage=1 --ignore-errors inconsistent,unused
 
 coverage-build:
@@ -183,7 +185,8 @@ coverage-build:
 
 coverage: coverage-build
 	@rm -f $(TB_COVERAGE_DIR)/*.dat $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS)))
-	@$(MAKE) --no-print-directory -k -j $(VERILATOR_JOBS) $(addprefix coverage-,$(COVERAGE_TESTS)); \
+	@$(MAKE) --no-print-directory -k -j $(VERILATOR_JOBS) $(addprefix coverage-,$(COVERAGE_TESTS)) \
+	  $(addprefix coverage-unit-,$(COVERAGE_UNIT_RUNS)); \
 	  echo $$? > $(TB_COVERAGE_DIR)/runs.status
 	@$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	runs=$$(cat $(TB_COVERAGE_DIR)/runs.status); \
@@ -192,11 +195,12 @@ coverage: coverage-build
 
 # Merges the runs' data and checks it against the goals.
 coverage-report:
-	@for test in $(COVERAGE_TESTS); do \
-	  [ -s $(TB_COVERAGE_DIR)/$$test.dat ] || { echo "$$test: no coverage data"; exit 1; }; \
+	@for data in $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS))) \
+	  $(COVERAGE_UNIT_DATA); do \
+	  [ -s $$data ] || { echo "$$data: no coverage data"; exit 1; }; \
 	done
 	verilator_coverage -write $(TB_COVERAGE_DIR)/merged.dat \
-	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
+	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS))) $(COVERAGE_UNIT_DATA)
 	verilator_coverage -write-info $(TB_COVERAGE_DIR)/merged.info $(TB_COVERAGE_DIR)/merged.dat
 	python3 dv/coverage/exclude.py --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --out $(TB_COVERAGE_DIR)/kept.info $(TB_COVERAGE_DIR)/merged.info
