@@ -222,7 +222,7 @@ class shr_kvq_env;
       default: begin
         // the table's last entry ends past 2^40, by a beat or a few
         int beats;
-        beats = rng.range(0, 3);
+        beats = rng.range(1, 3);
         if (rng.chance(50)) desc.src_table = ADDR_LIMIT - 64 * 64'(beats);
         else desc.dst_table = ADDR_LIMIT - 64 * 64'(beats);
         if (int'(desc.pages) <= 16 * beats) desc.pages = 16'(16 * beats + rng.range(1, 16));
@@ -417,7 +417,8 @@ class shr_kvq_env;
     job.desc_index = desc_tail;
     job.desc_addr = desc_base + 64 * desc_tail;
     memory.write_line(job.desc_addr, job.desc.pack());
-    job.expect_ = model.run(job.desc, job.desc_index);
+    // the model sees the descriptor as packed in memory
+    job.expect_ = model.run(job.desc.copy(), job.desc_index);
     desc_tail   = (desc_tail + 1) % desc_size;
     scoreboard.add_job(job);
     unrung.push_back(job);

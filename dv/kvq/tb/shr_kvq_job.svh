@@ -88,8 +88,11 @@ class shr_kvq_job_item;
   constraint c_pages_range {pages inside {[1 : 65535]};}
 
   // Tests that set the page count themselves turn this one off.
-  constraint c_pages {
-    pages inside {[1 : 40]};
+  constraint c_pages {pages inside {[1 : 40]};}
+
+  // The weights are turned off wherever a test constrains their field too,
+  // because the other simulator takes a dist as a hard choice of one range.
+  constraint c_pages_dist {
     pages dist {
       1 := 2,
       [2 : 16] := 4,
@@ -97,8 +100,9 @@ class shr_kvq_job_item;
     };
   }
 
-  constraint c_tokens {
-    last_tokens inside {[1 : 16]};
+  constraint c_tokens {last_tokens inside {[1 : 16]};}
+
+  constraint c_tokens_dist {
     last_tokens dist {
       1 := 2,
       16 := 2,
@@ -106,7 +110,7 @@ class shr_kvq_job_item;
     };
   }
 
-  constraint c_data {
+  constraint c_data_dist {
     data dist {
       DATA_HASHED := 3,
       DATA_WIDE := 3,
@@ -130,6 +134,12 @@ class shr_kvq_job_item;
     fault inside {FAULT_SRC_TABLE, FAULT_DST_TABLE} && position != POSITION_FIRST ->
     pages >= 33;
   }
+
+  function void free_distributions();
+    c_pages_dist.constraint_mode(0);
+    c_tokens_dist.constraint_mode(0);
+    c_data_dist.constraint_mode(0);
+  endfunction
 
   function void post_randomize();
     int unsigned last_beat;

@@ -55,6 +55,7 @@ class shr_kvq_tests;
     shr_kvq_job_item item;
     item = env.new_item();
     item.c_pages.constraint_mode(0);
+    item.free_distributions();
     if (!item.randomize() with {
           data == local:: data;
           format == local:: format;
@@ -150,6 +151,7 @@ class shr_kvq_tests;
       repeat (data.num()) begin
         shr_kvq_job_item item;
         item = env.new_item();
+        item.free_distributions();
         if (!item.randomize() with {
               data == local:: data;
               format == local:: format;
@@ -229,17 +231,22 @@ class shr_kvq_tests;
       batch = env.rng.range(1, 6);
       repeat (batch) begin
         shr_kvq_job_item item;
+        bit done;
         item = env.new_item();
-        if (with_faults) item.c_fault.constraint_mode(0);
-        if (!item.randomize() with {
-              pages <= 24;
-              fault dist {
-                FAULT_NONE := 6,
-                [FAULT_VALIDATION : FAULT_WRITE_TRAILER] := 4
-              };
-            }) begin
-          scoreboard.error("job item did not randomize");
+        item.c_pages_dist.constraint_mode(0);
+        if (with_faults) begin
+          item.c_fault.constraint_mode(0);
+          done = item.randomize() with {
+            pages <= 24;
+            fault dist {
+              FAULT_NONE := 6,
+              [FAULT_VALIDATION : FAULT_WRITE_TRAILER] := 4
+            };
+          };
+        end else begin
+          done = item.randomize() with {pages <= 24;};
         end
+        if (!done) scoreboard.error("job item did not randomize");
         void'(env.post_item(item));
         jobs++;
       end

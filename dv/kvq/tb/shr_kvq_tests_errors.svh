@@ -6,6 +6,7 @@ function shr_kvq_job_item fault_item(kvq_fault_e fault, kvq_position_e position,
   item = env.new_item();
   item.c_fault.constraint_mode(0);
   item.c_pages.constraint_mode(0);
+  item.c_pages_dist.constraint_mode(0);
   if (!item.randomize() with {
         fault == local:: fault;
         position == local:: position;
@@ -20,6 +21,7 @@ endfunction
 function shr_kvq_job_item clean_item(int high);
   shr_kvq_job_item item;
   item = env.new_item();
+  item.c_pages_dist.constraint_mode(0);
   if (!item.randomize() with {pages <= high;}) scoreboard.error("job item did not randomize");
   return item;
 endfunction
@@ -46,6 +48,7 @@ task validation();
     void'(env.post_item(clean_item(6)));
     item = env.new_item();
     item.c_fault.constraint_mode(0);
+    item.c_pages_dist.constraint_mode(0);
     if (!item.randomize() with {
           fault == FAULT_VALIDATION;
           bad_rule == local:: rule;
