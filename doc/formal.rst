@@ -3,8 +3,9 @@ Formal proofs
 
 We prove with SymbiYosys the properties that simulation reaches least easily:
 order and loss in the queues, ownership of reorder-buffer slots and job tags,
-the append hazard and the order of the top-k heap. Each proof wraps one module, or a module and its
-neighbour, in a harness under ``dv/formal`` whose inputs are free except for
+the append hazard and the order and kept set of the top-k heap. Each proof
+wraps one module, or a module and its neighbour, in a harness under
+``dv/formal`` whose inputs are free except for
 the rules the surrounding units keep. The harness holds a model of what the
 specification expects and compares the design with it in immediate
 assertions, because the proof tools take no SVA sequences.
@@ -14,7 +15,8 @@ engine, mode, depth and run time. A proof that fails, times out (300 seconds)
 or ends undecided fails the target, and so does a cover statement that is not
 reached. Reset is held in the first cycle only, so the unbounded proofs cover
 every state reachable from reset and the bounded ones every state reachable
-within their depth.
+within their depth. The heap check starts instead from a set of states that
+contains the reset state, as described under Heap.
 
 Proofs
 ------
@@ -37,52 +39,60 @@ Proofs
      - ``shr_axi_queue``
      - 4 entries of 3 bits, 2 lanes
      - smtbmc with yices, k-induction of depth 8
-     - 4 s
+     - 7 s
    * - ``mul_queue``
      - ``shr_mul_queue``
      - 3 entries of 4 bits
      - smtbmc with yices, k-induction of depth 8
-     - 3 s
+     - 4 s
    * - ``walker_hazard``
      - ``shr_walker_hazard``
      - 4 entries, 3-bit frames
      - abc pdr, unbounded
-     - 3 s
+     - 4 s
    * - ``frontend_jobs``
      - ``shr_frontend``, whole
      - shipped size (4 job tags)
      - smtbmc with yices, k-induction of depth 12
-     - 12 s
+     - 14 s
    * - ``axi_rd_issue``
      - ``shr_axi_rd_issue``
      - 4 slots
      - abc pdr, unbounded
-     - 22 s
+     - 34 s
    * - ``axi_rob``
      - ``shr_axi_rd_issue`` and ``shr_axi_rob``
      - 2 slots, bursts of 1 or 2 beats
      - abc bmc3, bounded to 16 cycles
-     - 47 s
+     - 62 s
    * - ``axi_rob_cover``
      - as ``axi_rob``
      - as ``axi_rob``
      - smtbmc with yices, cover to 16 cycles
-     - 11 s
-   * - ``topk_levels``
-     - three ``shr_topk_level`` stages
-     - 7 positions, k of 1 to 7, ranks 0 to 3, pages 0 to 15
-     - abc bmc3, bounded to 20 cycles
-     - 80 s
-   * - ``topk_levels_cover``
-     - as ``topk_levels``
-     - as ``topk_levels``
-     - smtbmc with yices, cover to 20 cycles
-     - 13 s
+     - 14 s
+   * - ``topk_heap``
+     - ``shr_topk_heap``, whole
+     - 8 entries, k of 1 to 8, ranks 0 to 3
+     - smtbmc with bitwuzla, bounded to 8 cycles from any idle heap
+     - 38 s
+   * - ``topk_heap_cover``
+     - as ``topk_heap``
+     - as ``topk_heap``
+     - smtbmc with bitwuzla, cover to 8 cycles
+     - 9 s
+   * - ``topk_heap_deep``
+     - as ``topk_heap``
+     - as ``topk_heap``
+     - smtbmc with bitwuzla, bounded to 12 cycles from any idle heap
+     - 157 s
 
 Run times are wall-clock seconds of one ``make formal`` with the ten proofs
-sharing four cores while the machine carried other work (load average 33 on
-8 cores), so they are upper figures. The whole target took 80 seconds. The
-two bounded checks start first because they run longest.
+sharing four cores while the machine carried other work (load average 29 to
+34 on 8 cores), so they are upper figures. The whole target took 62 seconds.
+The two bounded checks start first because they run longest.
+``topk_heap_deep`` runs longer than the proofs' time limit allows under such
+load, so it is not part of ``make formal``. ``make formal-topk-deep`` runs it
+alone (157 s, load average about 40).
 
 Queues
 ~~~~~~
@@ -163,25 +173,59 @@ delivered, so both slots are used twice within the bound.
 Heap
 ~~~~
 
-The heap's levels are instances of ``shr_topk_level``, one per level. The
-harness chains levels 0 to 2 exactly as ``shr_topk_heap`` chains its levels,
-giving a heap of 7 positions, and puts the selector's rule in front: a score
-fills an open position while fewer than k are kept, else it replaces the root
-only when it ranks above it. Scores come at most one per four cycles with
-free ranks and ascending pages, and k is chosen once. The check proves, to
-20 cycles from reset, that no operation walks past level 2 and that whenever
-no operation is in flight:
+The harness ``shr_topk_heap_formal`` holds the whole heap, ``shr_topk_heap``
+at ``HEAP_SIZE`` = 8: level 0 in a ``shr_topk_level`` stage, and the tail with
+level 1 in flops, level 2 in the RAM wrapper (4 words, which the wrapper keeps
+in flops at this size) and the leaf at position 8. In front of it sits the
+selector's rule: a score fills an open position while fewer than k are kept,
+else it replaces the root only when it ranks above it. k is chosen once, from
+1 to 8. Scores come at most one per four cycles with free ranks and ascending
+pages. A dropped score never reaches the heap, so the harness spaces dropped
+scores like the others. Ranks are 2 bits wide in the check (``RANK_W`` set by
+``SHR_TOPK_RANK_W``), because a depth-12 run at 32 bits was stopped at step
+11 after seven minutes.
 
-* no kept entry ranks below the root, and no entry ranks below its parent;
-* a freely chosen entry is kept exactly when it has arrived and fewer than k
-  arrived entries rank above it, the lower page winning ties;
-* the root ranks above every score dropped or evicted so far.
+The check does not start from reset alone. Reset clears the pipeline's valid
+flops but not the storage, and the harness lets the storage and its model start
+from any state that a run leaves when no operation is in flight:
 
-Together these say that the kept set is exactly the k highest. A cover run
-(``topk_levels_cover``) reaches a full heap with k of 3 or more that has
-dropped or evicted a score within the 20 cycles. A pdr run of an earlier
-version of this harness, without the dropped-score assertion, was stopped
-after five minutes without a result.
+* count entries from 0 to k in heap order, with distinct pages, and any values
+  in the other positions and in every data register of the pipeline;
+* earlier scores have pages below 16 and new scores pages above;
+* an earlier score that is not kept, the tracked entry or the strongest
+  dropped score, was dropped or evicted from a full heap and ranks below the
+  root.
+
+The empty heap after reset is one of these states. The check then proves, at
+every cycle in which no operation is in flight or entering, that:
+
+* no kept entry ranks below its parent, over all four levels;
+* a freely chosen entry is kept exactly once from its arrival until it is
+  dropped or evicted, and not at all before or after;
+* the root ranks above every score dropped or evicted so far;
+
+and in every cycle, that the RAM level's single port sees at most one access.
+Because every entry can be the tracked one, no entry is lost or duplicated, and
+with heap order and the dropped scores below the root the kept set is exactly
+the k highest.
+
+``topk_heap`` is bounded to 8 cycles: one operation from entry to its last
+write at the RAM level and the leaf, checked on the settled heap. Since its
+starting states include every state a run can leave with the heap idle, the
+check carries over from one idle cycle to the next. It therefore covers every
+run at this size in which operations enter at least seven cycles apart, which
+includes the engine's rate of one score per eight cycles. ``topk_heap_deep``
+is bounded to 12 cycles and adds two operations four cycles apart, both
+checked once settled. A cover run (``topk_heap_cover``) reaches an insert into
+the leaf, a replace that pulls the leaf up, and a full heap that has dropped a
+score settled after an operation, all within 8 cycles.
+
+The check is bounded because no unbounded proof closed. abc pdr on the same
+harness from reset at 2-bit ranks was stopped after 40 minutes without a
+result. k-induction would need assertions on every state of an operation in
+flight, which are not written. From reset alone, filling the 8 positions takes
+34 cycles, and a bounded run from reset reached depth 15 in three and a half
+minutes.
 
 Parameters for proofs
 ---------------------
@@ -205,6 +249,12 @@ value, so the shipped design does not change.
    * - ``shr_walker_hazard``
      - ``FRAME_HI_BITS``
      - ``ADDR_W`` − 9 (31)
+   * - ``shr_topk``, ``shr_topk_heap``, ``shr_topk_tail``
+     - ``HEAP_SIZE``
+     - ``HEAP_SIZE_MAX`` (256), also set by the top
+   * - ``shr_topk_pkg``
+     - ``RANK_W``, by the define ``SHR_TOPK_RANK_W``
+     - 32
 
 Assertions in simulation
 ------------------------
@@ -235,8 +285,10 @@ it runs in each unit and top-level test:
        ``record_in_take_order``, ``answer_of_issued_record``
    * - Heap
      - ``shr_topk_checker``
-     - ``heap_order`` over the flop levels (positions 1 to 127) and
-       ``root_above_dropped``, with the existing ``heap_size``
+     - ``heap_order`` and ``heap_kept_exact`` over every position, the RAM
+       level from a shadow copy of its write port, ``root_above_dropped``,
+       ``ram_level_port`` and ``ram_read_matches_shadow``, with the existing
+       ``heap_size``
    * - Read issue and reorder buffer
      - ``shr_axi_checker``
      - ``a_one_port``, ``a_slot_ring_order``, ``a_ar_per_burst``,
@@ -280,21 +332,24 @@ faults, never applied to the design.
    * - ``axi_rob``
      - The drain reads a slot before all its beats are written
      - Beat delivered before it arrived, step 6
-   * - ``topk_levels``
-     - An insert parks the stronger entry and carries the weaker one down
-     - Kept entry ranks below the root, step 9
+   * - ``topk_heap``
+     - A replace at the RAM level pulls the leaf up only when it ranks above
+       the item
+     - Kept entry ranks below its parent, step 7
 
 The faults are listed in ``dv/formal/faults.csv``.
 
 Not covered
 -----------
 
-* The heap check covers levels 0 to 2 of ``shr_topk_level``, chained in the
-  harness as the heap chains them. ``shr_topk_heap`` itself, the tail with
-  levels 6 to 8 and the level-7 RAM are not in it, because the package fixes
-  the heap at 256 entries. In simulation ``heap_order`` also leaves out the
-  RAM level and the leaf (positions 128 to 256).
-* The heap and the reorder buffer are proved to a bound of 20 and 16 cycles.
+* The heap check runs at 8 entries with 2-bit ranks and is bounded. Runs in
+  which three or more operations follow each other at four to six cycles
+  with no idle cycle between them are checked in simulation only. That the
+  starting states include every state a run leaves with the heap idle is
+  argued above, not proved.
+* The selector itself (count, spacing, end markers) and the bitmap are not in
+  the heap check. The harness holds its own copy of the selector's rule.
+* The reorder buffer is proved to a bound of 16 cycles.
 * Dispatch order of the job table is checked in simulation only.
 * With the ``walker_hazard`` fault applied, the walker unit test (seed 1)
   still passed, because it never makes an entry in the cycle another job's

@@ -26,9 +26,16 @@ equal score.
 Heap levels
 -----------
 
-The heap is a binary heap of positions 1 to 256 in nine levels. Each level has
-its own storage and its own pipeline stage, which writes that level and reads
-the two children one level down.
+The heap size is the selector's parameter ``HEAP_SIZE``, a power of two from 8
+to 256, and k must not exceed it. The top instantiates the selector with 256.
+A heap of ``HEAP_SIZE`` = 2\ :sup:`n` entries is a binary heap of positions 1
+to 2\ :sup:`n` in n + 1 levels. Levels 0 to n − 2 are in flops, level n − 1
+is in a one-port RAM and level n, the leaf, holds position 2\ :sup:`n` only,
+because k never exceeds the heap size. ``shr_topk_heap`` chains levels 0 to
+n − 3 and ``shr_topk_tail`` holds the last three. Each level has its own
+storage and its own pipeline stage, which writes that level and reads the two
+children one level down. The rest of this section gives the figures of the
+256-entry heap (n = 8).
 
 .. list-table::
    :header-rows: 1
@@ -70,6 +77,10 @@ operations walk from the root down, one level per stage:
 * A replace compares the item with the weaker child. If that child ranks below
   the item, the child moves up and the item walks on into its place, else the
   item is written and the operation ends.
+
+The cycle figures below are those of the 256-entry heap. A smaller heap has
+fewer levels in front of the tail, so its operations end earlier, and the
+spacing of four holds for every size because the tail is the same.
 
 Levels 0 to 5 take one cycle each. Level 6 takes three, because its children
 sit in the level-7 RAM and need two reads, one per sibling. Level 7 writes its
@@ -174,8 +185,54 @@ descending streams, back-to-back jobs on all four tags, aborted jobs,
 ``full_select`` jobs, end markers during the scan, a reset in pass 1 and one in
 the scan, and random and bursty walker backpressure. ``make
 test-topk-random-start`` runs another seed's jobs from a random state of
-every selector flop. The checker ``shr_topk_checker`` asserts that the heap
-never holds more than k entries, that operations enter only on an accepted
-score and at least four cycles apart, that bitmap records are never overrun
-and the level-7 RAM sees one access a cycle, and that scan items are held until
-taken and leave in strictly ascending page order.
+every selector flop. ``make test-topk-verilator`` runs the seed-1 jobs of
+``make test-topk`` on Verilator, and ``make coverage`` merges the line and
+branch data of the same run on a coverage build with the top-level tests.
+
+The score driver keeps ``mul_topk_score_valid`` high between back-to-back
+scores and drops it only before a wait. Dropping it and raising it again in
+one time step would leave it low under Verilator, whose timing mode commits
+the two assignments of a resumed process out of order. The driver would then
+count a score as taken that the selector never saw, and the job would wait for
+a last page that never comes.
+
+The checker ``shr_topk_checker`` asserts the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Property
+   * - ``score_hold``, ``scan_hold``
+     - A score or scan item is held until taken
+   * - ``op_only_on_handshake``, ``op_spacing``
+     - Operations enter only on an accepted score and at least four cycles
+       apart
+   * - ``heap_size``, ``topk_within_heap``
+     - The heap never holds more than k entries, and k never exceeds
+       ``HEAP_SIZE``
+   * - ``record_not_overrun``
+     - Bitmap records are never overrun
+   * - ``ram_level_port``
+     - The RAM level sees one access a cycle
+   * - ``ram_read_matches_shadow``
+     - A read of the RAM level returns the last word written there since
+       reset, as kept in a shadow copy from the level's write port
+   * - ``heap_order``
+     - With no operation in flight, no kept entry of any level ranks below
+       its parent. The flop levels are read as stored, the RAM level from the
+       shadow copy and the leaf from its flops.
+   * - ``heap_kept_exact``
+     - Once the heap settles after an operation, positions 1 to count hold
+       exactly the entries that entered in this job less the evicted roots,
+       each once and with its rank
+   * - ``root_above_dropped``
+     - The root ranks above every score of the job that was dropped or
+       evicted
+   * - ``scan_ascending``, ``none_is_last``
+     - Scan items leave in strictly ascending page order, and an item with
+       ``none`` is the last
+
+``make formal`` checks heap order and the kept set on the whole heap at 8
+entries, RAM level and leaf included (Formal proofs, section Heap).
