@@ -46,6 +46,7 @@ module shr_kvq_buffer_checker
   localparam int unsigned MAG_W = 15;
 
   // Properties start two edges after reset, so that every helper flop holds a real cycle.
+  // Each is one expression on the clock edge, the form the proof tool reads.
   logic warm;
   logic armed;
   always_ff @(posedge clk or negedge rst_n)
@@ -56,11 +57,6 @@ module shr_kvq_buffer_checker
       warm  <= 1'b1;
       armed <= warm;
     end
-
-  default clocking @(posedge clk);
-  endclocking
-
-  default disable iff (!rst_n || !armed);
 
   logic  r_accept;
   logic  page_beat;
@@ -96,30 +92,30 @@ module shr_kvq_buffer_checker
   end
 
   a_rready_out_of_reset :
-  assert property (m_axi_rready)
+  assert property (@(posedge clk) !rst_n || !armed || (m_axi_rready))
   else $error("rready low out of reset");
 
   a_read_beat_pulse :
-  assert property (buffer_fe_read_beat == accept_history)
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_fe_read_beat == accept_history))
   else $error("read-beat pulse does not follow the R handshake");
 
   a_desc_route :
-  assert property (buffer_fe_desc_valid == desc_history[LANDING_DELAY-1])
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_fe_desc_valid == desc_history[LANDING_DELAY-1]))
   else $error("descriptor beat not routed to the front end");
 
   a_table_route :
-  assert property (buffer_reader_table_valid == table_history[LANDING_DELAY-1])
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_reader_table_valid == table_history[LANDING_DELAY-1]))
   else $error("block-table beat not routed to the reader");
 
   a_stop_on_error :
-  assert property (buffer_reader_stop_valid == error_history[LANDING_DELAY-1])
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_reader_stop_valid == error_history[LANDING_DELAY-1]))
   else $error("stop pulse does not follow a failing page beat");
 
   a_error_event :
-  assert property (buffer_fe_err_valid == error_history[LANDING_DELAY-1] &&
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_fe_err_valid == error_history[LANDING_DELAY-1] &&
       (!buffer_fe_err_valid || (!buffer_fe_err.write &&
       buffer_fe_err.resp[1] && (buffer_fe_err.resp == RESP_DECERR) ==
-      decerr_history[LANDING_DELAY-1])))
+      decerr_history[LANDING_DELAY-1]))))
   else $error("read error event missing or with the wrong response");
 
   // SLOT OWNERSHIP
@@ -156,7 +152,7 @@ module shr_kvq_buffer_checker
   end
 
   a_alloc_free_slot :
-  assert property (!reader_buffer_alloc_valid || !allocated[reader_buffer_alloc_slot])
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid || !allocated[reader_buffer_alloc_slot]))
   else $error("slot %0d allocated again before its head transfer", reader_buffer_alloc_slot);
 
   // LANDING
@@ -198,17 +194,17 @@ module shr_kvq_buffer_checker
   end
 
   a_page_beat_to_open_slot :
-  assert property (!page_beat || (allocated[beat_slot] && !end_marker[beat_slot]))
+  assert property (@(posedge clk) !rst_n || !armed || (!page_beat || (allocated[beat_slot] && !end_marker[beat_slot])))
   else $error("page beat for ID %0d with its slot not open for landing", m_axi_rid);
 
   a_landing_place :
-  assert property (write_valid == land_history[LANDING_DELAY-1] && (!write_valid ||
+  assert property (@(posedge clk) !rst_n || !armed || (write_valid == land_history[LANDING_DELAY-1] && (!write_valid ||
       (write_slot == land_slot_history[LANDING_DELAY-1] &&
-       write_word == land_word_history[LANDING_DELAY-1])))
+       write_word == land_word_history[LANDING_DELAY-1]))))
   else $error("page beat landed at slot %0d word %0d, not at its place", write_slot, write_word);
 
   a_landing_once :
-  assert property (!write_valid || !landed[write_slot][write_word])
+  assert property (@(posedge clk) !rst_n || !armed || (!write_valid || !landed[write_slot][write_word]))
   else $error("slot %0d word %0d landed twice", write_slot, write_word);
 
   // COMPLETION
@@ -241,19 +237,19 @@ module shr_kvq_buffer_checker
 
   for (genvar slot = 0; slot < HALF_SLOTS; slot++) begin : g_slot
     a_complete_at_last_beat :
-    assert property ((complete[slot] && !complete_before[slot]) ==
-        (last_landing[slot][MERGE_DELAY-1] || end_allocated[slot]))
+    assert property (@(posedge clk) !rst_n || !armed || ((complete[slot] && !complete_before[slot]) ==
+        (last_landing[slot][MERGE_DELAY-1] || end_allocated[slot])))
     else $error("slot %0d completed other than at its last landed beat", slot);
 
     a_complete_means_landed :
-    assert property (!(complete[slot] && allocated[slot] && !end_marker[slot]) ||
-        landed[slot] == '1)
+    assert property (@(posedge clk) !rst_n || !armed || (!(complete[slot] && allocated[slot] && !end_marker[slot]) ||
+        landed[slot] == '1))
     else $error("slot %0d complete with words missing", slot);
 
     // No macro is enabled on a cycle without a landing write or drain read of its slot.
     a_enable_only_on_access :
-    assert property (slot_enable[slot] == ((write_valid && write_slot == slot_t'(slot)) ||
-        (quant_buffer_read_valid && quant_buffer_read_slot == slot_t'(slot))))
+    assert property (@(posedge clk) !rst_n || !armed || (slot_enable[slot] == ((write_valid && write_slot == slot_t'(slot)) ||
+        (quant_buffer_read_valid && quant_buffer_read_slot == slot_t'(slot)))))
     else $error("macros of slot %0d enabled without an access", slot);
   end
 
@@ -271,17 +267,17 @@ module shr_kvq_buffer_checker
   end
 
   a_head_stable :
-  assert property (!offer_waiting || (buffer_quant_half_valid && buffer_quant_half == offered))
+  assert property (@(posedge clk) !rst_n || !armed || (!offer_waiting || (buffer_quant_half_valid && buffer_quant_half == offered)))
   else $error("ring head changed before the quantizer took it");
 
   a_head_in_ring_order :
-  assert property (!buffer_quant_half_valid || buffer_quant_half.slot == head)
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || buffer_quant_half.slot == head))
   else $error("slot %0d offered out of ring order", buffer_quant_half.slot);
 
   a_head_complete :
-  assert property (!buffer_quant_half_valid ||
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid ||
       (allocated[head] && complete[head] && buffer_quant_half.entry == entries[head] &&
-       (end_marker[head] || landed[head] == '1)))
+       (end_marker[head] || landed[head] == '1))))
   else $error("slot %0d offered before it is complete", head);
 
   // HALF STATUS AND MAXIMUM
@@ -325,12 +321,12 @@ module shr_kvq_buffer_checker
   end
 
   a_half_status :
-  assert property (!buffer_quant_half_valid || end_marker[head] ||
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || end_marker[head] ||
       (buffer_quant_half.error == failed[head] && buffer_quant_half.max_magnitude == maximum[head] &&
        (!failed[head] || buffer_quant_half.status == read_status(
       entries[head].kind == HALF_VALUE ? RCLASS_VALUE : RCLASS_KEY,
       decerr[head] ? RESP_DECERR : RESP_SLVERR
-  ))))
+  )))))
   else $error("slot %0d offered with the wrong maximum or status", head);
 
   // DRAIN
@@ -342,22 +338,22 @@ module shr_kvq_buffer_checker
   end
 
   a_drain_only_handed :
-  assert property (!quant_buffer_read_valid || handed[quant_buffer_read_slot])
+  assert property (@(posedge clk) !rst_n || !armed || (!quant_buffer_read_valid || handed[quant_buffer_read_slot]))
   else $error("slot %0d drained before it was complete and taken", quant_buffer_read_slot);
 
   a_drain_not_landing :
-  assert property (!(quant_buffer_read_valid && write_valid &&
-      quant_buffer_read_slot == write_slot))
+  assert property (@(posedge clk) !rst_n || !armed || (!(quant_buffer_read_valid && write_valid &&
+      quant_buffer_read_slot == write_slot)))
   else $error("landing write and drain read on slot %0d in one cycle", write_slot);
 
   a_drain_latency :
-  assert property (buffer_quant_read_valid == read_history[BUFFER_READ_LATENCY-1])
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_quant_read_valid == read_history[BUFFER_READ_LATENCY-1]))
   else $error("drain data not returned after %0d cycles", BUFFER_READ_LATENCY);
 
   // IDLE
   a_idle_empty :
-  assert property (!buffer_fe_idle || (allocated == '0 && !buffer_quant_half_valid &&
-      !write_valid && land_history == '0))
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_fe_idle || (allocated == '0 && !buffer_quant_half_valid &&
+      !write_valid && land_history == '0)))
   else $error("idle with a slot open or a beat in flight");
 
   // The stop names the job of the failing slot.
@@ -365,8 +361,8 @@ module shr_kvq_buffer_checker
   always_ff @(posedge clk) stop_job_history <= {stop_job_history[0], entries[beat_slot].job};
 
   a_stop_job :
-  assert property (!buffer_reader_stop_valid ||
-      buffer_reader_stop_job == stop_job_history[LANDING_DELAY-1])
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_reader_stop_valid ||
+      buffer_reader_stop_job == stop_job_history[LANDING_DELAY-1]))
   else $error("stop names job %0d, not the failing slot's", buffer_reader_stop_job);
 
 endmodule

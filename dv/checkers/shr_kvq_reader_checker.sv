@@ -44,6 +44,7 @@ module shr_kvq_reader_checker
   localparam int unsigned STOP_DELAY = 2;  // stop pulse to the last allocation it may not stop
 
   // Properties start two edges after reset, so that every helper flop holds a real cycle.
+  // Each is one expression on the clock edge, the form the proof tool reads.
   logic warm;
   logic armed;
   always_ff @(posedge clk or negedge rst_n)
@@ -54,11 +55,6 @@ module shr_kvq_reader_checker
       warm  <= 1'b1;
       armed <= warm;
     end
-
-  default clocking @(posedge clk);
-  endclocking
-
-  default disable iff (!rst_n || !armed);
 
   logic  ar_accept;
   logic  page_ar;
@@ -90,15 +86,15 @@ module shr_kvq_reader_checker
   always_ff @(posedge clk) ar_held <= {m_axi_arid, m_axi_araddr, m_axi_arlen};
 
   a_ar_stable :
-  assert property (!ar_waiting ||
-      (m_axi_arvalid && {m_axi_arid, m_axi_araddr, m_axi_arlen} == ar_held))
+  assert property (@(posedge clk) !rst_n || !armed || (!ar_waiting ||
+      (m_axi_arvalid && {m_axi_arid, m_axi_araddr, m_axi_arlen} == ar_held)))
   else $error("AR changed before arready");
 
   a_ar_fields :
-  assert property (!m_axi_arvalid || (m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
+  assert property (@(posedge clk) !rst_n || !armed || (!m_axi_arvalid || (m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
       m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0 && m_axi_araddr[5:0] == '0 &&
       m_axi_arid <= ID_TABLE && {1'b0, m_axi_araddr[8:6]} + m_axi_arlen[3:0] < 4'd8 &&
-      m_axi_arlen == (m_axi_arid[ID_W-1] ? 8'd0 : 8'(BURST_BEATS - 1))))
+      m_axi_arlen == (m_axi_arid[ID_W-1] ? 8'd0 : 8'(BURST_BEATS - 1)))))
   else $error("AR fields out of the AXI rules");
 
   // SLOT RING
@@ -138,34 +134,34 @@ module shr_kvq_reader_checker
   end
 
   a_alloc_ring_order :
-  assert property (!reader_buffer_alloc_valid || reader_buffer_alloc_slot == alloc_pointer)
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid || reader_buffer_alloc_slot == alloc_pointer))
   else $error("slot %0d allocated out of ring order", reader_buffer_alloc_slot);
 
   a_alloc_free_slot :
-  assert property (!reader_buffer_alloc_valid || !in_use[reader_buffer_alloc_slot])
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid || !in_use[reader_buffer_alloc_slot]))
   else $error("slot %0d allocated again before its drain ended", reader_buffer_alloc_slot);
 
   a_free_in_use :
-  assert property (!quant_reader_free || in_use[free_pointer])
+  assert property (@(posedge clk) !rst_n || !armed || (!quant_reader_free || in_use[free_pointer]))
   else $error("free pulse with no slot in use");
 
   // PAGE READS
   // Each burst of a half goes out once, at its place in the half, while the slot is in use.
   a_page_id_once :
-  assert property (!page_ar || (in_use[ar_slot] && !end_marker[ar_slot] &&
-      !issued[m_axi_arid[SLOT_W+BURST_W-1:0]]))
+  assert property (@(posedge clk) !rst_n || !armed || (!page_ar || (in_use[ar_slot] && !end_marker[ar_slot] &&
+      !issued[m_axi_arid[SLOT_W+BURST_W-1:0]])))
   else $error("page read ID %0d issued twice or for a slot not in use", m_axi_arid);
 
   a_page_address :
-  assert property (!page_ar || m_axi_araddr == {
+  assert property (@(posedge clk) !rst_n || !armed || (!page_ar || m_axi_araddr == {
       half_addr[ar_slot][ADDR_W-1:LINE_SHIFT] + (ADDR_W - LINE_SHIFT)'(m_axi_arid[BURST_W-1:0]),
       LINE_SHIFT'(0)
-  })
+  }))
   else $error("page read ID %0d at address %h, not its burst's", m_axi_arid, m_axi_araddr);
 
   a_half_read_whole :
-  assert property (!quant_reader_free || end_marker[free_pointer] ||
-      issued[free_pointer*HALF_BURSTS+:HALF_BURSTS] == '1)
+  assert property (@(posedge clk) !rst_n || !armed || (!quant_reader_free || end_marker[free_pointer] ||
+      issued[free_pointer*HALF_BURSTS+:HALF_BURSTS] == '1))
   else $error("slot %0d freed with bursts never issued", free_pointer);
 
   // DESCRIPTOR AND BLOCK-TABLE IDS
@@ -185,15 +181,15 @@ module shr_kvq_reader_checker
   end
 
   a_desc_id_once :
-  assert property (!(ar_accept && m_axi_arid == ID_DESCRIPTOR) || !desc_outstanding)
+  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && m_axi_arid == ID_DESCRIPTOR) || !desc_outstanding))
   else $error("descriptor read issued with one outstanding");
 
   a_table_id_once :
-  assert property (!(ar_accept && m_axi_arid == ID_TABLE) || !table_outstanding)
+  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && m_axi_arid == ID_TABLE) || !table_outstanding))
   else $error("block-table read issued with one outstanding");
 
   a_table_beat_expected :
-  assert property (!buffer_reader_table_valid || table_outstanding)
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_reader_table_valid || table_outstanding))
   else $error("block-table beat with no read outstanding");
 
   // STOPS
@@ -225,8 +221,8 @@ module shr_kvq_reader_checker
   end
 
   a_no_key_after_stop :
-  assert property (!(half_alloc && reader_buffer_alloc.kind == HALF_KEY &&
-      stop_settled[reader_buffer_alloc.job]))
+  assert property (@(posedge clk) !rst_n || !armed || (!(half_alloc && reader_buffer_alloc.kind == HALF_KEY &&
+      stop_settled[reader_buffer_alloc.job])))
   else $error("K half allocated for stopped job %0d", reader_buffer_alloc.job);
 
   // JOB ORDER
@@ -278,33 +274,33 @@ module shr_kvq_reader_checker
   end
 
   a_job_room :
-  assert property (!job_accept || open_count < (OPEN_W + 1)'(OPEN_JOBS) || end_alloc)
+  assert property (@(posedge clk) !rst_n || !armed || (!job_accept || open_count < (OPEN_W + 1)'(OPEN_JOBS) || end_alloc))
   else $error("job accepted with %0d jobs open", OPEN_JOBS);
 
   a_alloc_oldest_job :
-  assert property (!reader_buffer_alloc_valid ||
-      (open_count != '0 && reader_buffer_alloc.job == oldest.job))
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid ||
+      (open_count != '0 && reader_buffer_alloc.job == oldest.job)))
   else $error("allocation for job %0d out of job order", reader_buffer_alloc.job);
 
   a_invalid_job_no_reads :
-  assert property (!half_alloc || oldest.status == STATUS_OK)
+  assert property (@(posedge clk) !rst_n || !armed || (!half_alloc || oldest.status == STATUS_OK))
   else $error("half allocated for a job that failed validation");
 
   a_key_order :
-  assert property (!(half_alloc && reader_buffer_alloc.kind == HALF_KEY) ||
-      (reader_buffer_alloc.page == next_page && reader_buffer_alloc.page < oldest.pages))
+  assert property (@(posedge clk) !rst_n || !armed || (!(half_alloc && reader_buffer_alloc.kind == HALF_KEY) ||
+      (reader_buffer_alloc.page == next_page && reader_buffer_alloc.page < oldest.pages)))
   else $error("K half of page %0d out of page order", reader_buffer_alloc.page);
 
   a_value_after_key :
-  assert property (!(half_alloc && reader_buffer_alloc.kind == HALF_VALUE) ||
-      (value_due && reader_buffer_alloc.page + 1'b1 == next_page))
+  assert property (@(posedge clk) !rst_n || !armed || (!(half_alloc && reader_buffer_alloc.kind == HALF_VALUE) ||
+      (value_due && reader_buffer_alloc.page + 1'b1 == next_page)))
   else $error("V half of page %0d not right after its K", reader_buffer_alloc.page);
 
   a_half_fields :
-  assert property (!half_alloc || (reader_buffer_alloc.format == oldest.format &&
+  assert property (@(posedge clk) !rst_n || !armed || (!half_alloc || (reader_buffer_alloc.format == oldest.format &&
       reader_buffer_alloc.last_page == (reader_buffer_alloc.page == oldest.pages - 1'b1) &&
       reader_buffer_alloc.tokens == (reader_buffer_alloc.last_page ?
-      oldest.last_tokens : tokens_t'(TOKENS))))
+      oldest.last_tokens : tokens_t'(TOKENS)))))
   else
     $error(
         "half of page %0d with wrong format, last flag or token count", reader_buffer_alloc.page
@@ -313,13 +309,13 @@ module shr_kvq_reader_checker
   // A validation failure ends at page 0 with its own status; a table or address failure at the
   // next page not issued, with no V pending; a clean or stopped job at page n.
   a_end_marker :
-  assert property (!end_alloc || (oldest.status != STATUS_OK ?
+  assert property (@(posedge clk) !rst_n || !armed || (!end_alloc || (oldest.status != STATUS_OK ?
       (first_half && reader_buffer_alloc.status == oldest.status &&
        reader_buffer_alloc.page == '0) :
       reader_buffer_alloc.status == STATUS_OK ? reader_buffer_alloc.page == oldest.pages :
       ((!value_due || stopped[reader_buffer_alloc.job]) && reader_buffer_alloc.page >= next_page &&
        (reader_buffer_alloc.status == STATUS_ADDRESS_FAULT ||
-        reader_buffer_alloc.status inside {8'h11, 8'h12, 8'h21, 8'h22}))))
+        reader_buffer_alloc.status inside {8'h11, 8'h12, 8'h21, 8'h22})))))
   else
     $error(
         "end marker of job %0d with status %h at page %0d",
@@ -329,9 +325,9 @@ module shr_kvq_reader_checker
     );
 
   a_clean_end_complete :
-  assert property (!(end_alloc && oldest.status == STATUS_OK &&
+  assert property (@(posedge clk) !rst_n || !armed || (!(end_alloc && oldest.status == STATUS_OK &&
       reader_buffer_alloc.status == STATUS_OK && !stopped[reader_buffer_alloc.job]) ||
-      (!value_due && next_page == oldest.pages))
+      (!value_due && next_page == oldest.pages)))
   else $error("job %0d closed clean before its last page", reader_buffer_alloc.job);
 
   // BLOCK TABLES
@@ -363,18 +359,18 @@ module shr_kvq_reader_checker
   end
 
   a_table_in_range :
-  assert property (!table_ar || table_hit)
+  assert property (@(posedge clk) !rst_n || !armed || (!table_ar || table_hit))
   else $error("block-table read at %h outside the open jobs' tables", m_axi_araddr);
 
   a_table_error_event :
-  assert property (!reader_fe_err_valid || (!reader_fe_err.write && reader_fe_err.resp[1] &&
-      reader_fe_err.source inside {RCLASS_SRC_TABLE, RCLASS_DST_TABLE}))
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_fe_err_valid || (!reader_fe_err.write && reader_fe_err.resp[1] &&
+      reader_fe_err.source inside {RCLASS_SRC_TABLE, RCLASS_DST_TABLE})))
   else $error("block-table error event with the wrong kind");
 
   // IDLE
   a_idle_nothing_outstanding :
-  assert property (!reader_fe_idle || (in_use == '0 && !desc_outstanding && !table_outstanding &&
-      !m_axi_arvalid && open_count == '0))
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_fe_idle || (in_use == '0 && !desc_outstanding && !table_outstanding &&
+      !m_axi_arvalid && open_count == '0)))
   else $error("reader idle with work or reads outstanding");
 
   // The descriptor read takes the front end's address.
@@ -392,8 +388,8 @@ module shr_kvq_reader_checker
   end
 
   a_desc_address :
-  assert property (!(ar_accept && m_axi_arid == ID_DESCRIPTOR) ||
-      (desc_due && m_axi_araddr == desc_address))
+  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && m_axi_arid == ID_DESCRIPTOR) ||
+      (desc_due && m_axi_araddr == desc_address)))
   else $error("descriptor read without a request or at another address");
 
 endmodule
