@@ -1,5 +1,6 @@
 [options]
 mode bmc
+# Bounded: one operation from any idle heap, from entry until the heap settles.
 depth 8
 
 [engines]

@@ -1,5 +1,6 @@
 [options]
 mode bmc
+# Bounded: two operations four cycles apart from any idle heap, both settled.
 depth 12
 
 [engines]
