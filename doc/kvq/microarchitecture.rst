@@ -64,7 +64,9 @@ Front end and reader
 
 * ``fe_reader_desc_valid`` / ``reader_fe_desc_ready`` / ``fe_reader_desc_addr``:
   one descriptor read (one beat, ID 64). The front end requests a read only
-  when it has room for the beat.
+  when it has room for the beat. The reader also watches
+  ``buffer_fe_desc_valid`` and holds its ready low from a request until that
+  beat has returned, since ID 64 is reused only after its beat.
 * ``fe_reader_job_valid`` / ``reader_fe_job_ready`` / ``fe_reader_job``
   (``kvq_job_t``): dispatch in job order. A job with a nonzero validation
   status issues no read and becomes an end marker with that status and page 0.
