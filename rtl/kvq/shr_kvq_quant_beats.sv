@@ -36,7 +36,8 @@ module shr_kvq_quant_beats
     return sum > {1'b0, LAST_ENTRY} ? POINTER_W'(sum - (POINTER_W + 1)'(DEPTH)) : POINTER_W'(sum);
   endfunction
 
-  data_t entries[DEPTH];
+  // Two write ports and a read a cycle, so the entries are registers and no RAM.
+  logic [DEPTH-1:0][DATA_W-1:0] entries;
   logic [DEPTH-1:0] filled;
   logic [POINTER_W-1:0] head;
   logic [POINTER_W-1:0] tail;
@@ -50,13 +51,23 @@ module shr_kvq_quant_beats
   assign taken = COUNT_W'(push_valid) + (push_skip ? COUNT_W'(SKIP) : '0);
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (push_valid) entries[tail] <= push_data;
-    if (fill_valid) entries[fill_pointer] <= fill_data;
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push_valid && tail == POINTER_W'(entry)) entries[entry] <= push_data;
+      else if (fill_valid && fill_pointer == POINTER_W'(entry)) entries[entry] <= fill_data;
+    end
   end
 
-  assign pop_valid = filled[head];
-  assign pop_data  = entries[head];
+  always_comb begin
+    pop_valid = 1'b0;
+    pop_data  = entries[0];
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (head == POINTER_W'(entry)) begin
+        pop_valid = filled[entry];
+        pop_data  = entries[entry];
+      end
+    end
+  end
 
   // POINTERS AND FLAGS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -90,7 +90,7 @@ module shr_kvq_quant_lane
   always_comb begin
     significand_s2 = {2'b01, fraction_s2};
     kept_s2 = 3'(significand_s2 >> shift_s2);
-    guard_s2 = significand_s2[shift_s2-4'd1];
+    guard_s2 = 1'(significand_s2 >> (shift_s2 - 4'd1));
     below_mask_s2 = (9'd1 << (shift_s2 - 4'd1)) - 9'd1;
     sticky_s2 = (significand_s2 & below_mask_s2) != '0;
     round_up_s2 = guard_s2 && (sticky_s2 || kept_s2[0]);

@@ -70,7 +70,6 @@ module shr_kvq_writer
   localparam int unsigned BURST_BEATS_W = 4;
   localparam logic [HEADER_BEATS_W-1:0] CODE_HEADER_BEATS = HEADER_BEATS_W'(CODE_HALF_BEATS);
   localparam logic [HEADER_BEATS_W-1:0] TRAILER_HEADER_BEATS = HEADER_BEATS_W'(TRAILER_BEATS);
-  localparam int unsigned CODE_BURST_BYTES = BURST_BEATS * BEAT_BYTES;
 
   typedef struct packed {
     addr_t addr;
