@@ -45,9 +45,14 @@ A beat credit is taken with every odd word and six with word 63 of V (its own
 beat and the trailer), and a header credit with word 0 and with word 63 of V
 and with each end marker. Credits return when the writer takes the beat or
 header. Every stage behind the reads therefore moves every cycle, and the
-drain stalls only on room in the writer. At 12 beats of queue the round trip
-of a credit (about eight cycles at half a beat a cycle) and the trailer's six
-beats fit without a stall, so a page takes 128 drain cycles.
+drain stalls only on room in the writer. A credit comes back about eight
+cycles after its read, so about four beats are in flight at half a beat a
+cycle, and the trailer takes six more at once. The beat queue holds 12 beats,
+which covers both with two to spare for a writer that pauses, so the trailer
+costs no drain cycle and a page drains in 128 cycles.
+
+The beat queue takes a pair beat and a trailer beat in the same cycle and
+gives one a cycle, so its 12 entries are registers rather than a RAM.
 
 Pipeline
 --------
