@@ -454,11 +454,11 @@ two halves, K and V, and each half is quantized with its own scale.
 Reads
 ~~~~~
 
-The block issues every page read of a job before any page read of the next
-job, and every block-table read of a job before any block-table read of the
-next job. Block-table reads of the next job can go out while page reads of the
-job are still being issued, and descriptors of later jobs can be read at any
-time. Within a job it reads:
+The block issues every page read of a job before any page read of a later
+job, and every block-table read of a job before any block-table read of a
+later job. Block-table reads of later jobs can go out before the page reads of
+earlier jobs are all issued, and descriptors can be read at any time. Within a
+job it reads:
 
 * the source and destination block tables, one beat at a time in ascending
   beat order, each beat before the page reads of the pages it maps, and never
