@@ -104,8 +104,9 @@ Slots and bursts
 
 The issue stage allocates slots in ring order, K(p) and then V(p), each only
 when fewer than eight slots are in use. ``quant_reader_free`` returns one slot
-a pulse, in ring order. The slot entry leaves on ``reader_buffer_alloc`` one
-cycle before the first burst can be offered to the arbiter. A half is eight
+a pulse, in ring order. The slot entry leaves on ``reader_buffer_alloc`` in the
+cycle in which the first burst is offered to the arbiter, so the buffer holds
+it before the AR output register can present that burst. A half is eight
 8-beat bursts in ascending address order with ``arid`` = slot × 8 + burst. An
 end marker takes a slot and issues nothing.
 
