@@ -100,9 +100,10 @@ Read IDs:
 A read ID is reused only after the last beat of its earlier burst has
 arrived, so at most 66 reads are outstanding. The block accepts R beats of
 different IDs in any order and interleaved. It reserves room for every beat
-before it issues the read, so ``rready`` is high from the end of reset on,
-also while the unit clocks are stopped. ``bready`` is high from the end of
-reset on.
+before it issues the read, so ``rready`` never waits on the block's own
+consumers. ``rready`` and ``bready`` are low from reset until the unit clocks
+first run (see Power) and high from then on, also while the clocks are
+stopped.
 
 Reset
 ~~~~~

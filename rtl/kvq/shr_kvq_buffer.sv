@@ -57,13 +57,17 @@ module shr_kvq_buffer
   } beat_side_t;
 
   // R CHANNEL
-  // rready follows the synchronized reset alone, so it is high while the unit clock is stopped.
+  // rready rises on the first unit clock edge after reset and then holds while the clock is
+  // stopped, because no read can be outstanding before that edge.
   logic  r_valid_s0;
   id_t   r_id_s0;
   resp_t r_resp_s0;
   data_t r_data_s0;
 
-  assign m_axi_rready = rst_n;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_axi_rready <= 1'b0;
+    else m_axi_rready <= 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r_valid_s0 <= 1'b0;
