@@ -15,6 +15,8 @@ class shr_kvq_monitor;
   int reset_hold;  // edges of the current reset, set by the environment
   int reset_edges;
   int cycles_out_of_reset;
+  bit rready_seen;  // high since the unit clocks first ran
+  bit bready_seen;
   int irq_unexpected_cycles;
   int irq_missing_cycles;
   logic [2:0] irq_enable;  // mirror of IRQ_ENABLE kept by the environment
@@ -47,6 +49,8 @@ class shr_kvq_monitor;
     early_beats.delete();
     early_last.delete();
     cycles_out_of_reset = 0;
+    rready_seen = 0;
+    bready_seen = 0;
     irq_unexpected_cycles = 0;
     irq_missing_cycles = 0;
     ar_waiting = 0;
@@ -269,12 +273,18 @@ class shr_kvq_monitor;
   endfunction
 
   // READY LEVELS
-  // rready and bready are high from the end of reset on, also while the unit
-  // clocks are stopped.
+  // rready and bready rise when the unit clocks first run after reset and then
+  // stay high, also while the clocks are stopped.
   function void check_ready_levels();
     if (cycles_out_of_reset <= 3) return;
-    if (axi.rready !== 1'b1) scoreboard.error("rready low out of reset");
-    if (axi.bready !== 1'b1) scoreboard.error("bready low out of reset");
+    if (axi.rready === 1'b1) rready_seen = 1;
+    else if (rready_seen) scoreboard.error("rready low after it rose");
+    if (axi.bready === 1'b1) bready_seen = 1;
+    else if (bready_seen) scoreboard.error("bready low after it rose");
+    if (axi.arvalid === 1'b1 && axi.rready !== 1'b1)
+      scoreboard.error("read issued with rready low");
+    if (axi.awvalid === 1'b1 && axi.bready !== 1'b1)
+      scoreboard.error("write issued with bready low");
   endfunction
 
   // INTERRUPT

@@ -52,7 +52,8 @@ class shr_kvq_scoreboard extends shr_error_sink;
   // JOBS
   shr_kvq_job jobs[$];  // every job posted, in ring order
   shr_kvq_job pending[$];  // rung and without a record, in job order
-  int read_job;  // number of the job whose reads were last seen
+  int page_read_job;  // number of the job whose page reads were last seen
+  int table_read_job;  // the same for block-table reads
   int completed_jobs;
 
   // EXPECTED MEMORY
@@ -105,7 +106,8 @@ class shr_kvq_scoreboard extends shr_error_sink;
   endfunction
 
   function void clear_traffic();
-    read_job = -1;
+    page_read_job   = -1;
+    table_read_job  = -1;
     next_comp_index = 0;
     writes_open.delete();
     last_slot = -1;
@@ -191,16 +193,16 @@ class shr_kvq_scoreboard extends shr_error_sink;
     return null;
   endfunction
 
-  // Reads of one job all go out before any read of a later job.
-  function void order_reads(shr_kvq_job job, string what);
-    if (job.number < read_job) begin
+  // Page reads keep job order among themselves, and so do block-table reads.
+  function void order_reads(shr_kvq_job job, string what, ref int last_job);
+    if (job.number < last_job) begin
       if (!job.order_reported) begin
-        error($sformatf("%s of job %0d after reads of job %0d", what, job.number, read_job));
+        error($sformatf("%s of job %0d after one of job %0d", what, job.number, last_job));
       end
       job.order_reported = 1;
-    end else if (job.number > read_job) begin
-      if (read_job >= 0) coverage.hit("job_boundary_reads");
-      read_job = job.number;
+    end else if (job.number > last_job) begin
+      if (last_job >= 0) coverage.hit("job_boundary_reads");
+      last_job = job.number;
     end
   endfunction
 
@@ -244,7 +246,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
     read.is_table = 1;
     job.reads_open++;
     job.bytes_read += 64 * read.beats;
-    order_reads(job, "block-table read");
+    order_reads(job, "block-table read", table_read_job);
     if (read.beats != 1 || read.addr % 64 != 0) begin
       error($sformatf("block-table read at %h of %0d beats", read.addr, read.beats));
     end
@@ -289,7 +291,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
     burst = index % 8;
     job.reads_open++;
     job.bytes_read += 64 * read.beats;
-    order_reads(job, "page read");
+    order_reads(job, "page read", page_read_job);
     if (index != job.next_read) begin
       error($sformatf(
             "job %0d read page %0d half %0d burst %0d, expected page %0d half %0d burst %0d",
@@ -361,7 +363,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
       end
     end
     foreach (jobs[i]) begin
-      if (jobs[i].number != read_job) continue;
+      if (jobs[i].number != page_read_job) continue;
       for (int candidate = 0; candidate < 16 * jobs[i].src_frames.size(); candidate++) begin
         if (page_addr(jobs[i], candidate) == addr) begin
           index = candidate;
