@@ -44,9 +44,12 @@ module shr_kvq_quant_beats
   logic [POINTER_W-1:0] skip_base;
   logic [POINTER_W-1:0] fill_pointer;
   logic pop;
+  logic head_filled;
+  data_t head_data;
   logic [COUNT_W-1:0] taken;
+  logic leave;
 
-  assign pop = pop_valid && pop_ready;
+  assign leave = pop_valid && pop_ready;
   assign fill_pointer = advance(skip_base, fill_offset);
   assign taken = COUNT_W'(push_valid) + (push_skip ? COUNT_W'(SKIP) : '0);
 
@@ -59,14 +62,27 @@ module shr_kvq_quant_beats
   end
 
   always_comb begin
-    pop_valid = 1'b0;
-    pop_data  = entries[0];
+    head_filled = 1'b0;
+    head_data   = entries[0];
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (head == POINTER_W'(entry)) begin
-        pop_valid = filled[entry];
-        pop_data  = entries[entry];
+        head_filled = filled[entry];
+        head_data   = entries[entry];
       end
     end
+  end
+
+  // OUTPUT REGISTER
+  // The head is registered so that the port leaves a flop and not the entry mux.
+  assign pop = head_filled && (!pop_valid || pop_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pop_valid <= 1'b0;
+    else if (pop || pop_ready) pop_valid <= pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) pop_data <= head_data;
   end
 
   // POINTERS AND FLAGS
@@ -86,7 +102,7 @@ module shr_kvq_quant_beats
         if (push_valid && tail == POINTER_W'(entry)) filled[entry] <= 1'b1;
         if (fill_valid && fill_pointer == POINTER_W'(entry)) filled[entry] <= 1'b1;
       end
-      count <= count + taken - COUNT_W'(pop);
+      count <= count + taken - COUNT_W'(leave);
     end
   end
 
