@@ -17,6 +17,15 @@ class shr_kvq_monitor;
   int cycles_out_of_reset;
   bit rready_seen;  // high since the unit clocks first ran
   bit bready_seen;
+  int rready_rise;  // cycle out of reset at which each rose
+  int bready_rise;
+  bit clocks_ran;  // a unit clock edge since the end of reset
+  longint unsigned edges_at_release;
+  bit wake_allowed;  // a descriptor has been posted with ENABLE set since reset
+  bit wake_reported;
+  bit enable_mirror;
+  int size_mirror;
+  int tail_mirror;
   int irq_unexpected_cycles;
   int irq_missing_cycles;
   logic [2:0] irq_enable;  // mirror of IRQ_ENABLE kept by the environment
@@ -51,6 +60,14 @@ class shr_kvq_monitor;
     cycles_out_of_reset = 0;
     rready_seen = 0;
     bready_seen = 0;
+    rready_rise = 0;
+    bready_rise = 0;
+    clocks_ran = 0;
+    wake_allowed = 0;
+    wake_reported = 0;
+    enable_mirror = 0;
+    size_mirror = 0;
+    tail_mirror = 0;
     irq_unexpected_cycles = 0;
     irq_missing_cycles = 0;
     ar_waiting = 0;
@@ -122,6 +139,7 @@ class shr_kvq_monitor;
     check_write_address();
     check_write_data();
     check_write_response();
+    observe_apb();
     check_ready_levels();
     check_interrupt();
   endfunction
@@ -275,16 +293,51 @@ class shr_kvq_monitor;
   // READY LEVELS
   // rready and bready rise when the unit clocks first run after reset and then
   // stay high, also while the clocks are stopped.
+  // A rise is allowed two edges of slack against the first unit clock edge.
   function void check_ready_levels();
+    if (cycles_out_of_reset == 3) edges_at_release = shr_kvq_power_pkg::all_unit_edges();
     if (cycles_out_of_reset <= 3) return;
+    if (shr_kvq_power_pkg::all_unit_edges() != edges_at_release) clocks_ran = 1;
+    if (clocks_ran && !wake_allowed && !wake_reported) begin
+      scoreboard.error(
+          $sformatf(
+          "unit clocks ran %0d cycles after reset with no descriptor posted", cycles_out_of_reset));
+      wake_reported = 1;
+    end
+    if (axi.rready === 1'b1 && !rready_seen) rready_rise = cycles_out_of_reset;
+    if (axi.bready === 1'b1 && !bready_seen) bready_rise = cycles_out_of_reset;
     if (axi.rready === 1'b1) rready_seen = 1;
     else if (rready_seen) scoreboard.error("rready low after it rose");
     if (axi.bready === 1'b1) bready_seen = 1;
     else if (bready_seen) scoreboard.error("bready low after it rose");
+    if (!clocks_ran && rready_seen && cycles_out_of_reset == rready_rise + 2) begin
+      scoreboard.error("rready rose with the unit clocks not yet run since reset");
+    end
+    if (!clocks_ran && bready_seen && cycles_out_of_reset == bready_rise + 2) begin
+      scoreboard.error("bready rose with the unit clocks not yet run since reset");
+    end
     if (axi.arvalid === 1'b1 && axi.rready !== 1'b1)
       scoreboard.error("read issued with rready low");
     if (axi.awvalid === 1'b1 && axi.bready !== 1'b1)
       scoreboard.error("write issued with bready low");
+  endfunction
+
+  // REGISTER WRITES
+  // Accepted writes to CTRL, DESC_SIZE and DESC_TAIL tell when a descriptor is
+  // first posted with ENABLE set, from which the unit clocks may run.
+  function void observe_apb();
+    if (!(apb.psel && apb.penable && apb.pready && apb.pwrite) || apb.pslverr) return;
+    case (apb.paddr)
+      KVQ_REG_CTRL: enable_mirror = apb.pwdata[0];
+      KVQ_REG_DESC_SIZE: begin
+        size_mirror = int'(apb.pwdata[15:0]);
+        tail_mirror = 0;
+      end
+      KVQ_REG_DESC_TAIL:
+      if (int'(apb.pwdata[15:0]) < size_mirror) tail_mirror = int'(apb.pwdata[15:0]);
+      default: ;
+    endcase
+    if (enable_mirror && tail_mirror != 0) wake_allowed = 1;
   endfunction
 
   // INTERRUPT
