@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 
 import argparse
+import math
 import re
 import sys
 
 FIGURE = re.compile(r"^power (\S+) (\S+) (\S+)$")
+ANNOTATED = re.compile(r"^vcd\s+(\d+)$")
 JOB = re.compile(r"doorbell to completion (\d+) cycles")
 PASS = re.compile(r"pass-(\d) read beats on [0-9.]+% of (\d+) cycles")
 
@@ -26,6 +28,42 @@ def read_cycles(log_path):
     return int(job.group(1)), cycles
 
 
+# UNIT REPORTS
+# Each report must hold exactly one figure, a finite power above zero, and a
+# count of pins annotated from the window's VCD.
+def read_report(path, power, problems):
+    figures = []
+    annotated = None
+    with open(path) as report:
+        for line in report:
+            line = line.strip()
+            match = FIGURE.match(line)
+            if match:
+                figures.append(match.groups())
+            match = ANNOTATED.match(line)
+            if match:
+                annotated = int(match.group(1))
+    if len(figures) != 1:
+        problems.append(f"{path}: {len(figures)} figure lines")
+        return
+    window, unit, text = figures[0]
+    try:
+        figure = float(text)
+    except ValueError:
+        problems.append(f"{path}: figure {text} is not a number")
+        return
+    if not math.isfinite(figure) or figure <= 0.0:
+        problems.append(f"{path}: figure {text}")
+        return
+    if not annotated:
+        problems.append(f"{path}: no pin annotated from the VCD")
+        return
+    if (window, unit) in power:
+        problems.append(f"{path}: second figure for {window} {unit}")
+        return
+    power[(window, unit)] = figure
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--job-log", required=True)
@@ -41,21 +79,16 @@ def main():
         raise SystemExit(f"windows {' '.join(windows)} do not cover the job")
 
     power = {}
+    problems = []
     for path in arguments.reports:
-        with open(path) as report:
-            for line in report:
-                match = FIGURE.match(line.strip())
-                if match:
-                    window, unit, figure = match.groups()
-                    power[(window, unit)] = float(figure)
-
-    missing = [f"{window} {unit}" for unit in units for window in windows if (window, unit) not in power]
-    if missing:
-        print("no figure for: " + ", ".join(missing), file=sys.stderr)
+        read_report(path, power, problems)
+    problems += [f"no figure for {window} {unit}" for unit in units for window in windows if (window, unit) not in power]
+    if problems:
+        print("\n".join(problems), file=sys.stderr)
         return 1
 
     # UNIT SUM
-    # The top level holds wiring only, so the units make up the design.
+    # The top level holds wiring, clock gates and buffers only, and is left out.
     print(" ".join(f"{name} {count}" for name, count in [("cycles job", job_cycles)] + list(cycles.items())))
     for window in windows:
         power[(window, "total")] = sum(power[(window, unit)] for unit in units)
@@ -64,6 +97,13 @@ def main():
         power[("job", group)] = energy / job_cycles
         for window in windows + ["job"]:
             print(f"power {window} {group} {power[(window, group)]:.6e}")
+
+    # TABLE IN MW
+    columns = windows + ["job"]
+    print()
+    print(f"{'mW':<14}" + "".join(f"{column:>10}" for column in columns))
+    for group in units + ["total"]:
+        print(f"{group:<14}" + "".join(f"{power[(column, group)] * 1e3:>10.3f}" for column in columns))
     return 0
 
 
