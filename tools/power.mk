@@ -7,8 +7,9 @@
 POWER_BUILD := $(BUILD)/power
 POWER_NETLIST ?= $(BUILD)/synth/shr_attn/shr_attn.v
 POWER_SEED := 19
-POWER_RUN_INPUTS := $(RTL_F) $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/checkers/*.sv)
-POWER_THREADS ?= 1
+POWER_RUN_INPUTS := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/common/*.sv \
+  dv/common/*.svh dv/model/*.sv dv/model/*.svh dv/model/*.f dv/checkers/*.sv)
+POWER_THREADS ?= 2
 
 # Largest units first, so that a parallel make starts them first.
 POWER_UNITS := mul_array output softmax axi walker topk frontend
@@ -85,4 +86,4 @@ $(POWER_BUILD)/power.rpt: $(POWER_REPORTS) syn/power_sum.py
 	@mv $@.part $@
 
 power: $(POWER_BUILD)/power.rpt
-	@grep "^power " $<
+	@cat $<
