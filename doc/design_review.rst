@@ -148,3 +148,104 @@ Byte and beat counts (0.28% extra read), the cycle total (about 102,700 of
 115,000 cycles), 512 beats in flight against about 330 needed, the heap rate,
 the bitmap drain and scan, the accumulator loops and the accuracy claim held.
 The softmax window is 128 cycles for pages after the first.
+
+Quantizer
+---------
+
+The quantizer's plan was reviewed in the same way by a reviewer who had no
+part in it, with the requirements, the engine's plan and the quantizer's plan
+in hand. The budgets held: eight half-slots give 512 cycles a turn against a
+slot life of about 440, and the standard quantize job comes to about 264,100
+cycles. The plan and the specification were fixed as below before the RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - K(p) is complete and drained, its four bursts out by about t + 432,
+       while V(p) answers SLVERR at about t + 430. Frame p held K but no V
+       or trailer, the record counted p as written, and a writer waiting for
+       all nine B responses of p hung
+     - Serious
+     - K still goes out before V is known clean, because holding it would
+       need about 7.8 of the 8 half-slots. The trailer is written only for a
+       page with both halves clean, the failed page is not counted, its
+       frame is undefined, and the writer closes the part-written page
+     - ``kvq-read-errors`` (V errors at the first, a middle and the last
+       page, the next jobs bit for bit), ``test-kvq-quant`` (failed halves)
+   * - Q2
+     - n = 64 and source block-table beat 2 (pages 32 to 47) answers SLVERR
+       while issue is at page 18 or 19, so the count was 17 to 25 depending
+       on backpressure
+     - Serious
+     - The reader marks the beat and issues up to the first page that it
+       maps, which then fails like a page read error, so the count does not
+       depend on timing
+     - ``kvq-table-errors`` (both tables, several beats, random
+       backpressure, count from the model), ``kvq-random-mix-3``
+   * - Q3
+     - Job A's K(0) answers SLVERR, its record goes out while seven halves
+       still land, tag 0 passes to job E and A's late halves are drained as
+       E's. A write error on page 0 of a 65,535-page job let the reader go on
+       reading 512 MB
+     - Serious
+     - Every job ends with an end marker in the half-slot ring. Its record
+       waits for its last B response and for the quantizer to pass the
+       marker, and only then frees the tag. A write error stops the reader
+       as a read error does
+     - ``kvq-read-errors`` (four jobs in flight and a fifth waiting, later
+       jobs bit for bit), ``kvq-write-error-long`` (bytes read after the
+       error bounded), the formal proof of job order
+   * - Q4
+     - One +Inf (0x7F80) in a half of values near 1.0 gave an integer
+       maximum of 0x7F80, s = 120, and every code underflowed to zero
+     - Serious
+     - A lane whose exponent field is 0 or 255, or whose token is masked,
+       enters the maximum as 0
+     - ``kvq-placed-specials``, ``kvq-special-halves`` (a half of
+       subnormals only has s = 0), ``test-kvq-quant``
+   * - Q5
+     - float8_e4m3fn turns an infinity into NaN where the plan saturates to
+       ±448, and it keeps the BF16 subnormals that the plan flushes
+     - Serious
+     - The NumPy check applies the specification's flush and saturation
+       before the cast, and the specification fixes the NaN sign as the
+       input's
+     - ``make check-kvq-model`` (seeds with infinities, NaNs of both signs
+       and subnormals in both formats)
+   * - Q6
+     - Read IDs 0 to 65 do not fit in 6 bits
+     - Minor
+     - ARID is 7 bits, stated in the specification
+     - The top's ports, and the testbench's check of every read ID
+   * - Q7
+     - n = 1 or n = 2,048 against an unmapped neighbour: a one-beat table
+       lookahead read past the table end and gave DECERR to a valid job
+     - Minor
+     - The lookahead stops at the beat holding the last entry
+     - ``kvq-table-end``
+   * - Q8
+     - The non-finite flag of a failed job depended on how far the job got
+     - Minor
+     - The flag counts written pages only
+     - ``kvq-nonfinite-error``
+   * - Q9
+     - A descriptor read error while an earlier job still runs
+     - Minor
+     - Jobs already dispatched finish and write their records before the
+       halt
+     - ``kvq-fatal-descriptor``
+   * - Q10
+     - The address-fault check tested the frame start only, so a frame just
+       below 2^40 wrapped its V half
+     - Minor
+     - The last byte (source +8,191, destination +4,415) is checked, with
+       the frame product at full width
+     - ``kvq-address-fault``
