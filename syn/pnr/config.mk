@@ -33,10 +33,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The multiply array is laid out with fewer heads of lanes but keeps every port
-# of the full unit, and its smaller die has too few pin sites at every second
-# track, so its pins may take every track.
+# The multiply array is spread out: at 50% (53% after repair) the first pass
+# of the detailed router left some 41,000 metal-spacing violations on M2, and
+# at 40% it routes clean. A reduced build keeps every port of the full unit on
+# a smaller die, which has too few pin sites at every second track, so the
+# pins of this unit may take every track.
 ifeq ($(PNR_UNIT),mul_array)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
