@@ -20,10 +20,11 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/pnr/%/flow.done
 	python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr $*
 
 # REDUCED UNITS
-# A unit too large for the flow on the build machine is laid out at a reduced
-# size, set by a parameter of its RTL. It is synthesized apart from synth-units,
-# whose netlist stays full size.
-PNR_PARAMETERS_mul_array ?= BUILT_HEADS=2
+# A unit too large for the flow on the build machine can be laid out at a
+# reduced size, set by a parameter of its RTL, for example
+# PNR_PARAMETERS_mul_array=BUILT_HEADS=2. It is then synthesized apart from
+# synth-units, whose netlist stays full size. Every unit is laid out at full
+# size by default.
 pnr_synth_dir = $(BUILD)/synth/$(if $(PNR_PARAMETERS_$(1)),pnr_$(1),unit_$(1))
 
 # The parameters are kept in a file that changes only with them, so a new
