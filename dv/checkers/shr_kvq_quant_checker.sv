@@ -194,6 +194,12 @@ module shr_kvq_quant_checker
   credit_stall_seen :
   cover property (drain_active && !issue_word);
 
+  // DRAIN WINDOW
+  // Half i sits in slot i mod 8, so every drain read names a half taken and not yet released.
+  drain_of_held_slot :
+  assert property (quant_buffer_read_valid |-> halves_taken > slots_freed &&
+      int'(slot_t'(quant_buffer_read_slot - slot_t'(slots_freed))) < halves_taken - slots_freed);
+
 endmodule
 
 bind shr_kvq_quant shr_kvq_quant_checker #(

@@ -239,6 +239,47 @@ module shr_kvq_writer_checker
   completion_between_bursts_seen :
   cover property (comp_start && bursts_issued != bursts_answered);
 
+  // JOB RETIREMENT
+  // The job of every burst is kept from its push to its B, so that a done report can be
+  // checked against the bursts still open for its job.
+  job_t burst_job[$];
+  logic burst_frame[$];
+  int open_bursts[JOBS];
+  int ends_in;
+  int dones_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_job.delete();
+      burst_frame.delete();
+      foreach (open_bursts[job]) open_bursts[job] = 0;
+      ends_in   = 0;
+      dones_out = 0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready && burst_job.size() != 0) begin
+        if (burst_frame[0]) open_bursts[burst_job[0]]--;
+        void'(burst_job.pop_front());
+        void'(burst_frame.pop_front());
+      end
+      if (aw_push) begin
+        burst_job.push_back(current_job);
+        burst_frame.push_back(burst_start);
+        if (burst_start) open_bursts[current_job]++;
+      end
+      if (quant_writer_header_valid && writer_quant_header_ready &&
+          quant_writer_header.kind == WHDR_END) begin
+        ends_in++;
+      end
+      if (writer_fe_done_valid) dones_out++;
+    end
+  end
+
+  done_after_its_bursts :
+  assert property (writer_fe_done_valid |-> open_bursts[writer_fe_done.job] == 0);
+
+  done_after_end_header :
+  assert property (writer_fe_done_valid |-> dones_out < ends_in);
+
 endmodule
 
 bind shr_kvq_writer shr_kvq_writer_checker #(
