@@ -18,7 +18,9 @@ error ranges. It is reset with the block.
 Every test is a make target ``kvq-NAME`` with its own fixed seed, and ``make
 test`` runs them all. Each ends with the line ``NAME: N passed, M failed``.
 The same testbench builds under Verilator (``make kvq-tb-verilator``, then
-``make kvq-verilator-NAME``) for line and branch coverage.
+``make kvq-verilator-NAME``) for line and branch coverage, and ``make
+kvq-test-verilator`` runs ``smoke``, ``read-errors``, ``fatal-completion``
+and ``random-start`` on that build.
 
 Stimulus
 --------
@@ -67,8 +69,8 @@ Checks in every test
        beat holding entry n − 1. Page reads as 8-beat bursts in page order,
        K then V, in address order, each once, only after both table beats
        that map the page. Burst b of a half on an ID with ``ID mod 8 = b``,
-       and every burst of a half on one half-slot. Every read of a job before
-       any read of a later job.
+       and every burst of a half on one half-slot. Page reads in job order,
+       and block-table reads in job order among themselves.
    * - Reads of failed jobs
      - No read for a job that failed validation. No page read at or past the
        failing page of a table error or address fault, and none more than
@@ -81,10 +83,13 @@ Checks in every test
        ``axcache`` 3 and ``axprot`` 0, write ID 0 with every strobe set,
        ``wlast`` and ``rlast`` on the last beat, payloads held until ready,
        no read ID reused while outstanding.
-   * - Reset levels
+   * - Reset and ready levels
      - Valid, ready, ``pready``, ``pslverr`` and ``irq`` low in reset and in
-       the two cycles after ``rst_n`` rises. ``rready`` and ``bready`` high
-       from then on.
+       the two cycles after ``rst_n`` rises. No unit clock edge after that
+       until a descriptor is posted with ``ENABLE`` set. ``rready`` and
+       ``bready`` rise with the unit clocks' first run, within two edges of
+       it, never fall again before a reset, and are high whenever a read or
+       write is presented.
    * - Interrupt
      - The pin follows the enabled causes, and ``IRQ_STATUS`` holds ``DONE``
        and ``ERROR`` as the records predict.
