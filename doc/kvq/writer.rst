@@ -18,6 +18,9 @@ as a one-beat burst at the next burst boundary. Every burst uses ID 0, INCR,
 64-byte beats and full strobes, and W bursts follow the AW order because both
 queues are filled in the same order.
 
+The AW and W ports are driven from registers behind their queues, so the bus
+sees no entry mux and each channel still moves one transfer a cycle.
+
 A page is 69 beats and nine burst starts, about 80 cycles against the 128 of
 its reads, so the W channel keeps up with one page per 128 cycles with room
 to spare.
@@ -37,10 +40,10 @@ to spare.
      - Quantizer beats
    * - AW
      - 2
-     - Address entries on ``m_axi_aw*``
+     - Address entries, then one output register on ``m_axi_aw*``
    * - W
      - 4
-     - Beats on ``m_axi_w*``
+     - Beats, then one output register on ``m_axi_w*``
    * - Tracking
      - 32
      - One entry a burst until its B, about 300 cycles of bursts
@@ -65,6 +68,10 @@ that number, which closes a part-written page without waiting for bursts that
 were never sent. With read failure at page f (n when clean) and first write
 failure at page p, the job reports the write status and p when p < f, and
 the read status and f otherwise. Jobs retire one at a time in job order.
+
+``bready`` rises on the first edge of the unit clock after reset and stays
+high. The idle flag is high in reset and whenever no header, beat, burst or
+response is held.
 
 Write errors
 ------------

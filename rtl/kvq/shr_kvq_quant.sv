@@ -527,7 +527,7 @@ module shr_kvq_quant
   // IDLE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quant_fe_idle <= 1'b0;
+      quant_fe_idle <= 1'b1;
     end else begin
       quant_fe_idle <= !next_valid && !drain_active && !item_valid_s0 && !arrive_busy &&
           !item_valid_s1 && !item_valid_s2 && !item_valid_s3 && !trailer_active &&

@@ -265,6 +265,10 @@ module shr_kvq_writer
   w_entry_t w_push_data;
   w_entry_t w_head;
   logic [W_COUNT_W-1:0] w_count;
+  logic w_head_valid;
+  logic w_head_take;
+  logic aw_head_valid;
+  logic aw_head_take;
   logic aw_push;
   logic w_push;
 
@@ -288,8 +292,8 @@ module shr_kvq_writer
       .push_valid(aw_push),
       .push_ready(aw_push_ready),
       .push_data (aw_push_data),
-      .pop_valid (m_axi_awvalid),
-      .pop_ready (m_axi_awready),
+      .pop_valid (aw_head_valid),
+      .pop_ready (aw_head_take),
       .pop_data  (aw_head),
       .count     (aw_count)
   );
@@ -303,21 +307,48 @@ module shr_kvq_writer
       .push_valid(w_push),
       .push_ready(w_push_ready),
       .push_data (w_push_data),
-      .pop_valid (m_axi_wvalid),
-      .pop_ready (m_axi_wready),
+      .pop_valid (w_head_valid),
+      .pop_ready (w_head_take),
       .pop_data  (w_head),
       .count     (w_count)
   );
 
+  // OUTPUT REGISTERS
+  // The bus takes its address and beat from registers and not from the queues' entry muxes.
+  aw_entry_t aw_out;
+  w_entry_t  w_out;
+
+  assign aw_head_take = aw_head_valid && (!m_axi_awvalid || m_axi_awready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_axi_awvalid <= 1'b0;
+    else if (aw_head_take || m_axi_awready) m_axi_awvalid <= aw_head_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_head_take) aw_out <= aw_head;
+  end
+
+  assign w_head_take = w_head_valid && (!m_axi_wvalid || m_axi_wready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_axi_wvalid <= 1'b0;
+    else if (w_head_take || m_axi_wready) m_axi_wvalid <= w_head_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_head_take) w_out <= w_head;
+  end
+
   assign m_axi_awid = ID_WRITE;
-  assign m_axi_awaddr = aw_head.addr;
-  assign m_axi_awlen = aw_head.len;
+  assign m_axi_awaddr = aw_out.addr;
+  assign m_axi_awlen = aw_out.len;
   assign m_axi_awsize = 3'd6;
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot = 3'b000;
-  assign m_axi_wdata = w_head.data;
-  assign m_axi_wlast = w_head.last;
+  assign m_axi_wdata = w_out.data;
+  assign m_axi_wlast = w_out.last;
   assign m_axi_wstrb = '1;
 
   // OUTSTANDING BURSTS
@@ -505,10 +536,10 @@ module shr_kvq_writer
   // IDLE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writer_fe_idle <= 1'b0;
+      writer_fe_idle <= 1'b1;
     end else begin
       writer_fe_idle <= header_count == '0 && beat_count == '0 && !current_valid && !comp_held &&
-          aw_count == '0 && w_count == '0 && track_count == '0 && end_count == '0 &&
+          aw_count == '0 && !m_axi_awvalid && w_count == '0 && !m_axi_wvalid && track_count == '0 && end_count == '0 &&
           !writer_fe_done_valid && !writer_fe_comp_b_valid;
     end
   end
