@@ -49,10 +49,12 @@ drain stalls only on room in the writer. A credit comes back about eight
 cycles after its read, so about four beats are in flight at half a beat a
 cycle, and the trailer takes six more at once. The beat queue holds 12 beats,
 which covers both with two to spare for a writer that pauses, so the trailer
-costs no drain cycle and a page drains in 128 cycles.
+costs no drain cycle and a page can drain in 128 cycles.
 
 The beat queue takes a pair beat and a trailer beat in the same cycle and
-gives one a cycle, so its 12 entries are registers rather than a RAM.
+gives one a cycle, so its 12 entries are registers rather than a RAM. Its
+head is copied into an output register, so the writer port leaves a flop and
+not the entry mux.
 
 Pipeline
 --------
