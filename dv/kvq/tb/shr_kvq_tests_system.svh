@@ -56,6 +56,7 @@ task power();
   shr_kvq_job second;
   int waited;
   real ratio;
+  int DOORBELL_DELAYS[5] = '{0, 8, 17, 19, 24};
   env.check_idle("after configuration");
   for (int format = 0; format < 2; format++) begin
     void'(post_of(DATA_WIDE, format, 6, env.rng.range(1, 16)));
@@ -63,19 +64,24 @@ task power();
     env.check_idle($sformatf("after a job in format %0d", format));
   end
 
-  // the next doorbell lands while the completion record is being written
-  first = post_of(DATA_HASHED, 0, 4, 16);
-  env.doorbell();
-  waited = 0;
-  while (!env.monitor.completion_in_flight() && waited < 50000) begin
-    @(posedge env.axi.clk);
-    waited++;
+  // The next doorbell lands at steps from the completion's AW to past its B,
+  // which the memory gives 20 cycles after the W beat.
+  foreach (DOORBELL_DELAYS[i]) begin
+    first = post_of(DATA_HASHED, i % 2, 2, 16);
+    env.doorbell();
+    waited = 0;
+    while (!env.monitor.completion_in_flight() && waited < 50000) begin
+      @(posedge env.axi.clk);
+      waited++;
+    end
+    if (!env.monitor.completion_in_flight()) scoreboard.error("no completion write seen");
+    repeat (DOORBELL_DELAYS[i]) @(posedge env.axi.clk);
+    second = post_of(DATA_PLACED, 1 - i % 2, 3, env.rng.range(1, 16));
+    env.doorbell();
+    env.wait_jobs();
+    env.check_idle($sformatf(
+                   "after a doorbell %0d cycles into a completion write", DOORBELL_DELAYS[i]));
   end
-  if (!env.monitor.completion_in_flight()) scoreboard.error("no completion write seen");
-  second = post_of(DATA_PLACED, 1, 3, 7);
-  env.doorbell();
-  env.wait_jobs();
-  env.check_idle("after a doorbell during a completion write");
 
   ratio = real'(shr_kvq_power_pkg::operand_loads) / real'(shr_kvq_power_pkg::valid_words);
   $display(
