@@ -57,7 +57,8 @@ Checks in every test
      - Every K code, V code and trailer beat written against the model's
        lines for the job, bit for bit. A line outside every job's expected
        lines and undefined ranges is an error, and so is a line written
-       twice. The K codes of a page whose V read failed are compared when
+       more often than its jobs write it. Lines written by several pages are
+       compared in page and job order. The K codes of a page whose V read failed are compared when
        they are written.
    * - Completion records
      - Each record against the model's, in job order, at ``COMP_BASE + 64 ×
@@ -132,6 +133,10 @@ Tests
    * - ``kvq-back-to-back``
      - 32 one-page jobs in one batch, the format changing between them.
        Prints the cycles a page from the first page beat to the last record.
+   * - ``kvq-same-frame``
+     - Two pages of one job and a page of the next job on destination
+       frames already written in the batch. Each line is compared in the
+       order its writes must land.
    * - ``kvq-random-mix-1``, ``-2``, ``-3``
      - 28 random jobs in batches of one to six, with random stalls on every
        channel, reordered and interleaved read bursts and long ``awready``
@@ -179,8 +184,9 @@ Tests
        each release starts in the first cycle (an ID read, or a doorbell
        that must be ignored because the rings are off), then a job runs.
    * - ``kvq-power``
-     - Idle windows between jobs with no unit clock edge, a doorbell during
-       the previous job's completion write, and the conversion lanes' operand
+     - Idle windows between jobs with no unit clock edge, doorbells swept
+       from the previous job's completion AW to past its B, and the
+       conversion lanes' operand
        loads, which fail when they exceed valid words by more than 2%.
    * - ``kvq-registers``
      - Reset values, read-only registers, reserved bits, strobes, unlisted
@@ -277,5 +283,6 @@ and fails on any bin below its goal.
        successful and a failed job, the ``IRQ`` flag, job boundaries in the
        read stream, a wrap of the half-slot ring from slot 7 to 0,
        interleaved and reordered R beats, W ahead of AW, four jobs in flight,
-       a doorbell during a completion write, a reset in mid-traffic
+       a doorbell during a completion write, a reset in mid-traffic, pages
+       sharing a destination frame
      - 1

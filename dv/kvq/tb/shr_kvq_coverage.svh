@@ -2,7 +2,7 @@
 
 class shr_kvq_coverage;
 
-  localparam int EVENT_COUNT = 26;
+  localparam int EVENT_COUNT = 27;
   localparam int INPUT_GOAL = 2;
 
   // COVERGROUPS
@@ -83,7 +83,8 @@ class shr_kvq_coverage;
         "w_ahead_of_aw",
         "four_jobs_in_flight",
         "doorbell_during_completion",
-        "reset_mid_traffic"
+        "reset_mid_traffic",
+        "shared_destination_frame"
     };
     if (event_names.size() != EVENT_COUNT)
       $error("%0d event points, meant %0d", event_names.size(), EVENT_COUNT);

@@ -202,6 +202,12 @@ class shr_kvq_env;
     job.dst_frames[page] = job.desc.dst_pool + 4608 * dst;
   endfunction
 
+  // Frame number of a page's source (0) or destination (1) frame.
+  function longint unsigned frame_number(shr_kvq_job job, int page, bit destination);
+    if (destination) return (job.dst_frames[page] - job.desc.dst_pool) / 4608;
+    return (job.src_frames[page] - job.desc.src_pool) / 8704;
+  endfunction
+
   // The first failing validation rule is the one asked for, and every earlier
   // rule holds.
   function void break_rule(shr_kvq_desc desc, int rule);

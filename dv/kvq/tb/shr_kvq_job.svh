@@ -209,6 +209,7 @@ class shr_kvq_job;
 
   // WRITES SEEN
   int lines_written;
+  int lines_open;  // expected lines not yet written
   int bursts_open;  // frame bursts whose B is not taken
   int reads_open;  // table and page reads with beats to come
   int errors_at_start;
@@ -234,6 +235,7 @@ class shr_kvq_job;
     last_page_beat = 0;
     page_beats = 0;
     lines_written = 0;
+    lines_open = 0;
     bursts_open = 0;
     reads_open = 0;
     errors_at_start = 0;

@@ -57,7 +57,9 @@ class shr_kvq_scoreboard extends shr_error_sink;
   int completed_jobs;
 
   // EXPECTED MEMORY
-  shr_kvq_line_slot expected[longint unsigned];  // by line index
+  // Lines to be written, by line index, in the order they must land: pages
+  // and jobs on one destination frame write it in page and job order.
+  shr_kvq_line_slot expected[longint unsigned][$];
   shr_kvq_line_t optional[longint unsigned];  // by line index
 
   // TRAFFIC
@@ -156,7 +158,8 @@ class shr_kvq_scoreboard extends shr_error_sink;
       slot.job = job;
       slot.data = expect_.lines[i].data;
       slot.written = 0;
-      expected[expect_.lines[i].addr>>6] = slot;
+      expected[expect_.lines[i].addr>>6].push_back(slot);
+      job.lines_open++;
     end
     foreach (expect_.optional_lines[i]) begin
       optional[expect_.optional_lines[i].addr>>6] = expect_.optional_lines[i].data;
@@ -444,15 +447,15 @@ class shr_kvq_scoreboard extends shr_error_sink;
       job = null;
       if (expected.exists(line_addr >> 6)) begin
         shr_kvq_line_slot slot;
-        slot = expected[line_addr>>6];
-        job  = slot.job;
-        if (slot.written) begin
-          error($sformatf("line %h of job %0d written twice", line_addr, job.number));
-        end else if (data[beat] !== slot.data) begin
-          report_line(job, line_addr, data[beat], slot.data);
-        end else begin
-          job.lines_written++;
+        if (expected[line_addr>>6].size() == 0) begin
+          error($sformatf("line %h written more often than its jobs write it", line_addr));
+          continue;
         end
+        slot = expected[line_addr>>6].pop_front();
+        job  = slot.job;
+        job.lines_open--;
+        if (data[beat] !== slot.data) report_line(job, line_addr, data[beat], slot.data);
+        else job.lines_written++;
         slot.written = 1;
       end else begin
         foreach (pending[i]) begin
@@ -657,10 +660,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
   // Checks of a job once its record is answered.
   function void check_job(shr_kvq_job job);
     int missing;
-    missing = 0;
-    foreach (job.expect_.lines[i]) begin
-      if (!expected[job.expect_.lines[i].addr>>6].written) missing++;
-    end
+    missing = job.lines_open;
     if (missing != 0)
       error($sformatf("job %0d left %0d expected lines unwritten", job.number, missing));
     if (errors == job.errors_at_start) passes++;

@@ -30,6 +30,7 @@ class shr_kvq_tests;
       "special-halves": special_halves();
       "placed-specials": placed_specials();
       "back-to-back": back_to_back();
+      "same-frame": same_frame();
       "random-mix-1", "random-mix-2", "random-mix-3": random_mix(name == "random-mix-3");
       "validation": validation();
       "read-errors": read_errors();
@@ -213,6 +214,21 @@ class shr_kvq_tests;
     $display(
         "back-to-back: %0d one-page jobs in %0d cycles from the first page beat to the last record, %.1f cycles a page",
         JOBS, cycles, real'(cycles) / real'(JOBS));
+  endtask
+
+  // Pages of one job, and of two jobs, on the same destination frame: the
+  // later page's bursts land last.
+  task same_frame();
+    shr_kvq_job first;
+    shr_kvq_job second;
+    first = env.build(item_of(DATA_WIDE, 0, 6, 16));
+    env.set_entry(first, 4, env.frame_number(first, 4, 0), env.frame_number(first, 1, 1));
+    void'(env.post(first));
+    second = env.build(item_of(DATA_PLACED, 1, 3, 9));
+    env.set_entry(second, 0, env.frame_number(second, 0, 0), env.frame_number(first, 2, 1));
+    void'(env.post(second));
+    env.run_batch();
+    scoreboard.coverage.hit("shared_destination_frame");
   endtask
 
   // Random jobs in random batches under backpressure on every channel, with

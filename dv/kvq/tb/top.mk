@@ -16,6 +16,7 @@ KVQ_TEST_SEEDS := \
   special-halves:105 \
   placed-specials:106 \
   back-to-back:107 \
+  same-frame:125 \
   random-mix-1:108 \
   random-mix-2:109 \
   random-mix-3:110 \
