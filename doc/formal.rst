@@ -84,15 +84,22 @@ Proofs
      - as ``topk_heap``
      - as ``topk_heap``
      - smtbmc with bitwuzla, bounded to 12 cycles from any idle heap
-     - 157 s
+     - 310 s
+   * - ``topk_heap16``
+     - ``shr_topk_heap``, whole
+     - 16 entries, k of 1 to 16, ranks 0 to 3
+     - smtbmc with bitwuzla, bounded to 9 cycles from any idle heap
+     - 368 s
 
 Run times are wall-clock seconds of one ``make formal`` with the ten proofs
 sharing four cores while the machine carried other work (load average 29 to
 34 on 8 cores), so they are upper figures. The whole target took 62 seconds.
 The two bounded checks start first because they run longest.
-``topk_heap_deep`` runs longer than the proofs' time limit allows under such
-load, so it is not part of ``make formal``. ``make formal-topk-deep`` runs it
-alone (157 s, load average about 40).
+``topk_heap_deep`` and ``topk_heap16`` run longer than the proofs' time limit
+allows under such load, so they are not part of ``make formal``. ``make
+formal-topk-deep`` runs the two side by side, and the table gives its times at
+a load average of about 60. ``topk_heap_deep`` alone took 157 s at a load
+average of about 40.
 
 Queues
 ~~~~~~
@@ -219,6 +226,12 @@ is bounded to 12 cycles and adds two operations four cycles apart, both
 checked once settled. A cover run (``topk_heap_cover``) reaches an insert into
 the leaf, a replace that pulls the leaf up, and a full heap that has dropped a
 score settled after an operation, all within 8 cycles.
+
+At 8 entries the tail follows level 0 directly, so the chaining of levels in
+front of the tail in ``shr_topk_heap`` is not instantiated. ``topk_heap16``
+repeats the one-operation check at 16 entries (levels 0 and 1 in front of the
+tail, the flop level, 8 RAM words and the leaf), bounded to 9 cycles because
+an operation takes one cycle more there.
 
 The check is bounded because no unbounded proof closed. abc pdr on the same
 harness from reset at 2-bit ranks was stopped after 40 minutes without a
@@ -347,6 +360,9 @@ Not covered
   with no idle cycle between them are checked in simulation only. That the
   starting states include every state a run leaves with the heap idle is
   argued above, not proved.
+* The check at 16 entries, which covers the levels chained in front of the
+  tail, and the check of two overlapping operations run only in ``make
+  formal-topk-deep``, outside CI.
 * The selector itself (count, spacing, end markers) and the bitmap are not in
   the heap check. The harness holds its own copy of the selector's rule.
 * The reorder buffer is proved to a bound of 16 cycles.

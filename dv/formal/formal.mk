@@ -11,7 +11,19 @@ formal:
 formal-faults:
 	TMPDIR=/tmp python3 dv/formal/run.py --build $(FORMAL_BUILD) --jobs 4 --faults
 
-# The heap check to two overlapping operations runs longer than the proofs' time limit, so it
-# stays out of make formal.
+# The heap checks to two overlapping operations and at 16 entries run longer than the proofs'
+# time limit, so they stay out of make formal.
 formal-topk-deep:
-	TMPDIR=/tmp python3 dv/formal/run.py --build $(FORMAL_BUILD) --jobs 1 --limit 1800 topk_heap_deep
+	TMPDIR=/tmp python3 dv/formal/run.py --build $(FORMAL_BUILD) --jobs 2 --limit 1800 \
+	  topk_heap_deep topk_heap16
+
+# The quantizer's proofs and their faults alone
+KVQ_PROOFS := kvq_buffer kvq_frontend_jobs kvq_writer_jobs kvq_reader_ring kvq_quant_ring
+
+.PHONY: formal-kvq formal-kvq-faults
+
+formal-kvq:
+	TMPDIR=/tmp python3 dv/formal/run.py --build $(FORMAL_BUILD) --jobs 4 $(KVQ_PROOFS)
+
+formal-kvq-faults:
+	TMPDIR=/tmp python3 dv/formal/run.py --build $(FORMAL_BUILD) --jobs 4 --faults $(KVQ_PROOFS)
