@@ -58,7 +58,20 @@ $(BUILD)/model/%.log: model/%.m
 	@grep -E "states, .* rules fired" $@
 
 # MUTANTS
+# Each block has its own table. The quantizer's rows other than the
+# quantizer unit's run a short list of top-level tests that stops at the first
+# failure.
 UNITS ?=
-.PHONY: mutants
-mutants:
-	python3 dv/mutants/run.py $(if $(UNITS),--units $(UNITS))
+KVQ_MUTANT_TESTS := smoke random-mix-1 read-errors table-errors write-errors validation \
+  fatal-descriptor fatal-completion address-fault registers reset power
+.PHONY: mutants mutants-attn mutants-kvq kvq-mutant-check
+mutants: mutants-attn mutants-kvq
+
+mutants-attn:
+	python3 dv/mutants/run.py --block attn $(if $(UNITS),--units $(UNITS))
+
+mutants-kvq:
+	python3 dv/mutants/run.py --block kvq $(if $(UNITS),--units $(UNITS))
+
+kvq-mutant-check:
+	@for test in $(KVQ_MUTANT_TESTS); do $(MAKE) --no-print-directory kvq-$$test || exit 1; done

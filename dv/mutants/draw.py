@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw the mutant lines once: 15 control and 15 datapath lines across the seven units."""
+"""Draw a block's mutant lines once: 15 control and 15 datapath lines across its units."""
 
 import argparse
 import csv
@@ -11,18 +11,33 @@ import sys
 from operators import applicable
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-UNITS = ["frontend", "walker", "axi", "mul_array", "topk", "softmax", "output"]
+# Per block: units, the folder or file prefix of each unit, the table and the seed text.
+BLOCKS = {
+    "attn": {
+        "units": ["frontend", "walker", "axi", "mul_array", "topk", "softmax", "output"],
+        "glob": lambda unit: sorted((ROOT / "rtl" / unit).glob("*.sv")),
+        "table": "mutants.csv",
+        "test": lambda unit: f"test-{unit}",
+        "seed": "shrike-attn mutant draw",
+    },
+    "kvq": {
+        "units": ["frontend", "reader", "buffer", "quant", "writer"],
+        "glob": lambda unit: sorted((ROOT / "rtl" / "kvq").glob(f"shr_kvq_{unit}*.sv")),
+        "table": "kvq_mutants.csv",
+        "test": lambda unit: "test-kvq-quant" if unit == "quant" else "kvq-mutant-check",
+        "seed": "shrike-kvq mutant draw",
+    },
+}
 CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|last|error|full|empty|count|pointer|head|tail|"
     r"credit|busy|stall|enable|pending|done|first|flush|drop|slot)\b|_valid|_ready|_q\b.*\?")
 PER_CLASS = 15
-SEED_TEXT = "shrike-attn mutant draw"
 
 
-def candidates():
+def candidates(block):
     rows = []
-    for unit in UNITS:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for unit in block["units"]:
+        for path in block["glob"](unit):
             if path.name.endswith("_pkg.sv"):
                 continue
             for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -35,8 +50,8 @@ def candidates():
     return rows
 
 
-def shuf(lines, count):
-    source = subprocess.run(["bash", "-c", f"yes '{SEED_TEXT}' | head -c 65536"],
+def shuf(lines, count, seed_text):
+    source = subprocess.run(["bash", "-c", f"yes '{seed_text}' | head -c 65536"],
                             check=True, capture_output=True).stdout
     seed_path = ROOT / "build" / "mutants" / "seed"
     seed_path.parent.mkdir(parents=True, exist_ok=True)
@@ -47,7 +62,7 @@ def shuf(lines, count):
     return out.splitlines()
 
 
-def write(table, drawn, first, mode):
+def write(table, drawn, first, mode, test_of):
     with table.open(mode, newline="") as handle:
         writer = csv.writer(handle)
         if mode == "w":
@@ -55,16 +70,18 @@ def write(table, drawn, first, mode):
         for index, row in enumerate(drawn, first):
             kind, unit, path, number, operator, old, new = row
             writer.writerow([f"M{index:02d}", kind, unit, path, number, operator, old, new,
-                             f"test-{unit}"])
+                             test_of(unit)])
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="attn")
     parser.add_argument("--add", type=int, default=0, help="add rows of --kind to the table")
     parser.add_argument("--kind", choices=["control", "datapath"], default="control")
     args = parser.parse_args()
-    table = ROOT / "dv" / "mutants" / "mutants.csv"
-    rows = candidates()
+    block = BLOCKS[args.block]
+    table = ROOT / "dv" / "mutants" / block["table"]
+    rows = candidates(block)
     keyed = {f"{r[2]}:{r[3]}": r for r in rows}
     if args.add:
         # Later draws only add rows, never lines already drawn.
@@ -72,9 +89,9 @@ def main():
             present = list(csv.DictReader(handle))
         taken = {f"{r['file']}:{r['line']}" for r in present}
         keys = [k for k, r in keyed.items() if r[0] == args.kind and k not in taken]
-        drawn = [keyed[k] for k in shuf(keys, args.add)]
+        drawn = [keyed[k] for k in shuf(keys, args.add, block["seed"])]
         first = max(int(r["id"][1:]) for r in present) + 1
-        write(table, drawn, first, "a")
+        write(table, drawn, first, "a", block["test"])
         print(f"added {len(drawn)} rows to {table.relative_to(ROOT)}")
         return
     if table.exists():
@@ -82,8 +99,8 @@ def main():
     drawn = []
     for kind in ("control", "datapath"):
         keys = [k for k, r in keyed.items() if r[0] == kind]
-        drawn += [keyed[k] for k in shuf(keys, PER_CLASS)]
-    write(table, drawn, 1, "w")
+        drawn += [keyed[k] for k in shuf(keys, PER_CLASS, block["seed"])]
+    write(table, drawn, 1, "w", block["test"])
     print(f"drew {len(drawn)} lines from {len(rows)} candidates into {table.relative_to(ROOT)}")
 
 

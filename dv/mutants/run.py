@@ -15,15 +15,22 @@ COPY = ["rtl", "dv", "tools", "lint", "syn", "Makefile"]
 TIMEOUT_S = 900
 
 
-def build_ok(tree):
+# Per block: its table and the design read that every mutated copy must pass.
+BLOCKS = {
+    "attn": {"table": "mutants.csv", "files": "rtl/shr_attn.f", "top": "shr_attn"},
+    "kvq": {"table": "kvq_mutants.csv", "files": "rtl/kvq/shr_kvq.f", "top": "shr_kvq"},
+}
+
+
+def build_ok(tree, block):
     """The mutated design must still read cleanly, or the row does not build."""
     result = subprocess.run(
-        ["slang", "-q", "-f", "rtl/shr_attn.f", "-f", "rtl/macros/macros.f", "--top", "shr_attn"],
+        ["slang", "-q", "-f", block["files"], "-f", "rtl/macros/macros.f", "--top", block["top"]],
         cwd=tree, capture_output=True, text=True)
     return result.returncode == 0
 
 
-def run_row(row, work):
+def run_row(row, work, block):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -47,7 +54,7 @@ def run_row(row, work):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 
-    if not build_ok(tree):
+    if not build_ok(tree, block):
         return "does not build"
     try:
         result = subprocess.run(["make", "-s", row["test"], "BUILD=build"], cwd=tree,
@@ -61,14 +68,16 @@ def run_row(row, work):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="attn")
     parser.add_argument("--units", default="", help="comma-separated units whose rows run")
     parser.add_argument("--ids", default="", help="comma-separated row ids")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
-    table = ROOT / "dv" / "mutants" / "mutants.csv"
+    block = BLOCKS[args.block]
+    table = ROOT / "dv" / "mutants" / block["table"]
     waivers = {}
-    waiver_file = ROOT / "dv" / "mutants" / "waivers.csv"
+    waiver_file = ROOT / "dv" / "mutants" / f"{args.block}_waivers.csv"
     if waiver_file.exists():
         with waiver_file.open() as handle:
             waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
@@ -80,11 +89,11 @@ def main():
     if not rows:
         sys.exit("no mutant rows selected")
 
-    work = ROOT / "build" / "mutants"
+    work = ROOT / "build" / "mutants" / args.block
     work.mkdir(parents=True, exist_ok=True)
     killed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, work), rows))
+        outcomes = list(pool.map(lambda row: run_row(row, work, block), rows))
     for row, outcome in zip(rows, outcomes):
         waived = row["id"] in waivers and outcome == "survived"
         note = f" (waived: {waivers[row['id']]})" if waived else ""
@@ -94,7 +103,7 @@ def main():
             killed += 1
         elif not waived:
             failed += 1
-    print(f"mutants: {killed} passed, {failed} failed")
+    print(f"mutants-{args.block}: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 
