@@ -102,8 +102,8 @@ arrived, so at most 66 reads are outstanding. The block accepts R beats of
 different IDs in any order and interleaved. It reserves room for every beat
 before it issues the read, so ``rready`` never waits on the block's own
 consumers. ``rready`` and ``bready`` are low from reset until the unit clocks
-first run (see Power) and high from then on, also while the clocks are
-stopped.
+first run after it (see Power) and high from then on, also while the clocks
+are stopped.
 
 Reset
 ~~~~~
