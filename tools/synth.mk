@@ -94,12 +94,13 @@ KVQ_SYNTH_LIBS := $(filter-out %/fakeram7_256x256.lib %/fakeram7_128x64.lib,$(SY
   $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 KVQ_SYNTH_UNITS := frontend reader buffer quant writer
 KVQ_SYNTH_OUT := $(BUILD)/synth/shr_kvq
+KVQ_SYNTH_INPUTS := $(call synth_sources,kvq) $(SYNTH_TOOL_INPUTS)
 
 .PHONY: synth-kvq
 synth-kvq: $(KVQ_SYNTH_OUT)/summary.txt
 	$(call synth_gate,$(KVQ_SYNTH_OUT),$(addprefix u_,$(KVQ_SYNTH_UNITS)))
 
-$(KVQ_SYNTH_OUT)/summary.txt: $(SYNTH_INPUTS)
+$(KVQ_SYNTH_OUT)/summary.txt: $(KVQ_SYNTH_INPUTS)
 	@mkdir -p $(KVQ_SYNTH_OUT)
 	@rm -f $(KVQ_SYNTH_OUT)/run.json $(KVQ_SYNTH_OUT)/summary.txt
 	$(SYNTH) --run-record $(KVQ_SYNTH_OUT)/run.json tools/synth.tcl top=shr_kvq files="$(KVQ_F)" \
@@ -114,7 +115,7 @@ $(KVQ_SYNTH_OUT)/summary.txt: $(SYNTH_INPUTS)
 synth-kvq-unit-%: $(BUILD)/synth/kvq_unit_%/summary.txt
 	$(call synth_gate,$(BUILD)/synth/kvq_unit_$*,)
 
-$(BUILD)/synth/kvq_unit_%/summary.txt: $(SYNTH_INPUTS)
+$(BUILD)/synth/kvq_unit_%/summary.txt: $(KVQ_SYNTH_INPUTS)
 	@mkdir -p $(@D)
 	@rm -f $(@D)/run.json $@
 	$(SYNTH) --run-record $(@D)/run.json tools/synth.tcl top=shr_kvq_$* files="$(KVQ_F)" \
