@@ -21,10 +21,7 @@ KVQ_PROOFS = ["kvq_buffer", "kvq_frontend_jobs", "kvq_writer_retire", "kvq_write
               "kvq_reader_ring", "kvq_quant_ring"]
 # A proof that fails on a known design fault stays in the run. Its counterexample is printed as
 # a known issue and does not fail the run; any other result of it still does.
-KNOWN_ISSUES = {
-    "kvq_writer_retire": "an end whose mark the B count passed in its own retire cycle waits "
-                         "until the count wraps",
-}
+KNOWN_ISSUES = {}
 STATUS = re.compile(r"DONE \((\w+), rc=\d+\)")
 
 

@@ -225,10 +225,22 @@ module shr_kvq_writer_jobs_formal
                 end_mark[position] == COUNT_W'(watch_mark + 1'b1));
           end
         end
-        // An end whose mark the answered count has passed waits until the count wraps.
-        if (CHECK_RETIRE && position < u_writer.u_ends.count) begin
-          assert (COUNT_W'(end_mark[position] - b_received) <= COUNT_W'(bursts_pushed - b_received));
+        // A queued end's mark is ahead of the answered count or behind it by less than the
+        // ends that can still retire before it. Marks do not decrease along the queue, the head
+        // retires in the cycle its mark is reached, and the count moves one burst a cycle.
+        if (position < u_writer.u_ends.count) begin
+          assert (COUNT_W'(end_mark[position] - b_received) <= COUNT_W'(bursts_pushed - b_received) ||
+              COUNT_W'(b_received - end_mark[position]) < COUNT_W'(END_DEPTH - position));
         end
+        if (position + 1 < u_writer.u_ends.count) begin
+          assert (COUNT_W'(end_mark[position+1] - end_mark[position]) <=
+              COUNT_W'(bursts_pushed - end_mark[position]));
+        end
+      end
+
+      // the head end retires in the cycle that its bursts are all answered
+      if (CHECK_RETIRE && u_writer.u_ends.count != '0) begin
+        if (COUNT_W'(b_received - end_mark[0]) <= COUNT_W'(END_DEPTH)) assert (u_writer.retire);
       end
 
       // queue pointers and flags follow their counts

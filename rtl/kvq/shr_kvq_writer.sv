@@ -439,6 +439,7 @@ module shr_kvq_writer
   page_t job_ok_pages[JOBS];
   page_t job_fail_page[JOBS];
   status_t job_fail_status[JOBS];
+  logic [BURST_COUNT_W-1:0] end_outstanding;  // bursts before the head's mark not yet answered
   logic retire;
   job_t retire_job;
   logic retire_write_first;
@@ -446,7 +447,10 @@ module shr_kvq_writer
   assign b_error = m_axi_bresp[1];
   assign b_completion = track_head.wpoint == WPOINT_COMPLETION;
   assign b_job = track_head.job;
-  assign retire = end_valid && bursts_answered == end_head.mark;
+  // A job that formed no burst of its own can find the count already past its mark, so the
+  // head retires once the bursts before its mark are answered, on a wrapping difference.
+  assign end_outstanding = end_head.mark - bursts_answered;
+  assign retire = end_valid && (end_outstanding == '0 || end_outstanding[BURST_COUNT_W-1]);
   assign end_pop = retire;
   assign retire_job = end_head.job;
   assign retire_write_first = job_failed[retire_job] && job_fail_page[retire_job] < end_head.fail_page;
