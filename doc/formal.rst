@@ -523,258 +523,6 @@ either ahead of the count or behind it by less than the ends that can still
 retire before it.
 
 Assertions in simulation
-------------------------
-
-Every proved property is also a concurrent assertion in a bound checker, so
-it runs in each unit and top-level test:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 28 50
-
-   * - Proof
-     - Checker
-     - Assertions
-   * - Queues
-     - ``shr_queue_checker``
-     - ``queue_no_overflow``, ``queue_count``, ``queue_head_when_filled``,
-       ``queue_pop_in_order`` against a shadow queue, bound into
-       ``shr_fifo``, ``shr_axi_queue`` and ``shr_mul_queue``
-   * - Hazard table
-     - ``shr_walker_checker``
-     - ``hazard_summary_lookup``, ``hazard_append_lookup``,
-       ``hazard_entry_clears``, ``hazard_make_clear_apart``, with the existing
-       ``no_summary_read_on_hazard`` and ``hazard_entry_not_reused``
-   * - Job table
-     - ``shr_frontend_checker``
-     - ``entry_taken_when_free``, ``record_of_done_entry``,
-       ``record_in_take_order``, ``answer_of_issued_record``
-   * - Heap
-     - ``shr_topk_checker``
-     - ``heap_order`` and ``heap_kept_exact`` over every position, the RAM
-       level from a shadow copy of its write port, ``root_above_dropped``,
-       ``ram_level_port`` and ``ram_read_matches_shadow``, with the existing
-       ``heap_size``
-   * - Read issue and reorder buffer
-     - ``shr_axi_checker``
-     - ``a_one_port``, ``a_slot_ring_order``, ``a_ar_per_burst``,
-       ``a_delivery_lane``, ``a_delivery_data``, ``a_slot_free_at_last``,
-       ``a_head_drains``, with the existing ``a_id_once``, ``a_r_known_id``,
-       ``a_delivery_order`` and the slot count
-
-Deliberate test faults
-----------------------
-
-``make formal-faults`` shows that each proof can fail. It copies one RTL file
-to the build folder, changes one line of the copy as below, points a copy of
-the proof at it and expects a counterexample. These are deliberate test
-faults, never applied to the design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 54 30
-
-   * - Proof
-     - Fault
-     - Failing assertion
-   * - ``fifo``
-     - The write pointer also moves on a refused push into a full FIFO
-     - Write pointer no longer at read pointer plus occupancy, step 2
-   * - ``axi_queue``
-     - A push goes to a free head past entries waiting in the buffer
-     - Occupancy differs from pushes minus pops, step 4
-   * - ``mul_queue``
-     - A push in a pop cycle is written one slot too high
-     - Tracked entry not at its place in the shift register, step 3
-   * - ``walker_hazard``
-     - An entry made in the cycle another job's entry clears is lost
-     - Summary read issued against a live entry, step 3
-   * - ``frontend_jobs``
-     - The take allows a fifth job, into the tag of the oldest one
-     - Tag taken while not free, step 11
-   * - ``axi_rd_issue``
-     - A request is granted with every slot in use
-     - Slot allocated while still in use, step 6
-   * - ``axi_rob``
-     - The drain reads a slot before all its beats are written
-     - Beat delivered before it arrived, step 6
-   * - ``topk_heap``
-     - A replace at the RAM level pulls the leaf up only when it ranks above
-       the item
-     - Kept entry ranks below its parent, step 7
-
-The faults are listed in ``dv/formal/faults.csv``.
-
-Not covered
------------
-
-* The heap check runs at 8 entries with 2-bit ranks and is bounded. Runs in
-  which three or more operations follow each other at four to six cycles
-  with no idle cycle between them are checked in simulation only. That the
-  starting states include every state a run leaves with the heap idle is
-  argued above, not proved.
-* The check at 16 entries, which covers the levels chained in front of the
-  tail, and the check of two overlapping operations run only in ``make
-  formal-topk-deep``, outside CI.
-* The selector itself (count, spacing, end markers) and the bitmap are not in
-  the heap check. The harness holds its own copy of the selector's rule.
-* The reorder buffer is proved to a bound of 16 cycles.
-* Dispatch order of the job table is checked in simulation only.
-* With the ``walker_hazard`` fault applied, the walker unit test (seed 1)
-  still passed, because it never makes an entry in the cycle another job's
-  entry clears. Only the proof covers that case.
-
-Quantizer
----------
-
-The quantizer's proofs run in ``make formal`` with the engine's, and alone in
-``make formal-kvq`` and ``make formal-kvq-faults``. They cover the page
-buffer's landing and completion, the half-slot ring from both of its sides,
-and job order through the front end and the writer. Every design runs at its
-shipped size except the writer, whose track queue has 4 entries instead of 32
-through its existing ``TRACK_DEPTH`` parameter. No parameter was added to the
-quantizer's RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 24 22 22 12
-
-   * - Proof
-     - Design
-     - Size
-     - Engine and mode
-     - Run time
-   * - ``kvq_buffer``
-     - ``shr_kvq_buffer``
-     - shipped size (8 half-slots of 64 words), one slot followed
-     - smtbmc with yices, k-induction of depth 4
-     - 108 s
-   * - ``kvq_reader_ring``
-     - ``shr_kvq_reader_issue``
-     - shipped size (8 half-slots)
-     - abc pdr, unbounded
-     - 38 s
-   * - ``kvq_quant_ring``
-     - ``shr_kvq_quant``
-     - shipped size
-     - smtbmc with yices, k-induction of depth 10
-     - 11 s
-   * - ``kvq_frontend_jobs``
-     - ``shr_kvq_frontend``, whole
-     - shipped size (4 job tags)
-     - smtbmc with yices, k-induction of depth 12
-     - 58 s
-   * - ``kvq_writer_jobs``
-     - ``shr_kvq_writer``
-     - 4 track entries, other queues shipped
-     - smtbmc with yices, k-induction of depth 8
-     - 14 s
-   * - ``kvq_writer_retire``
-     - as ``kvq_writer_jobs``
-     - as ``kvq_writer_jobs``
-     - smtbmc with yices, k-induction of depth 14
-     - 65 s
-
-Run times are wall-clock seconds of one ``make formal`` with all sixteen
-proofs sharing four cores, on a machine with a load average of about 70 on
-8 cores, so they are upper figures. That run took 163 seconds in all. A
-quantizer proof that fails, times out or ends undecided fails the target like
-any other. The two writer proofs were run again after the retire fix below,
-on a lighter machine (65 and 13 seconds).
-
-Page buffer
-~~~~~~~~~~~
-
-The harness drives the R channel, the allocations and the drain reads within
-the rules of the reader and the quantizer: slots are allocated in ring order
-and only when not open, page beats go only to open data halves with at most
-eight beats for each burst, and the quantizer reads only slots it has taken.
-The buffer's outputs other than the ring head are left open, so the data path
-and the macros fall out of the proof. The harness follows one half-slot,
-chosen freely and held from reset, and counts the beats of each of its eight
-bursts. It proves that:
-
-* every page beat of the slot lands two cycles after its handshake, exactly
-  once, at word burst × 8 plus its beat count within the burst, and no other
-  write lands in the slot;
-* the slot's complete flag rises exactly four cycles after its 64th landing,
-  that is once the beat has passed the maximum pipeline, or one cycle after
-  an end marker is allocated, and at no other time;
-* the ring head is offered in ring order, allocated and complete, and a data
-  half only with all 64 words landed.
-
-Because the followed slot is any slot, this holds for all eight. For the
-induction the harness also ties the buffer's ring pointer, allocated flags,
-arrival count, beat counts per ID and pipeline stages to its model.
-
-Half-slot ring
-~~~~~~~~~~~~~~
-
-Each side of the ring has its own proof, which assumes at its ports what the
-other proofs show:
-
-* ``kvq_reader_ring`` gets free page records and slot releases. A release
-  comes only for a held slot, oldest first, and never for the half whose
-  bursts are still being issued. It proves that slots are allocated in ring
-  order and only while fewer than eight are held, so never before the last
-  holder has released the slot, and that page reads go to the half just
-  allocated, bursts 0 to 7 once each and none for an end marker.
-* ``kvq_quant_ring`` gets a buffer that offers halves in ring order, holds an
-  offer until it is taken, offers no more than eight unreleased halves and
-  returns each drain read two cycles later. The writer's readies are free. It
-  proves that every release names a held half and that every drain read names
-  a half taken and not yet released. For the induction the held halves are
-  counted as the one waiting, the one draining and the last items of earlier
-  halves still in the read pipeline.
-
-Together with ``kvq_buffer``, which shows that only complete halves are
-offered, this gives the ring's two rules: a half-slot is never drained before
-it is complete, and never allocated again before its drain has ended. The
-three units are not run together as one design, so the link between the
-proofs rests on the matching assumptions and guarantees above.
-
-Job order
-~~~~~~~~~
-
-``kvq_frontend_jobs`` binds a property module into the whole front end, whose
-ports are free. Done reports are assumed to come once for each dispatched
-job, in dispatch order, and a completion B only for a record already sent. It
-proves that a tag is taken only when free, that jobs are dispatched in take
-order once each, that records are issued in take order once each and only
-for jobs reported done, and that every record sent carries the descriptor
-index of its own job. The pointers, counts and per-tag flags of the job table
-are tied to the model for the induction.
-
-``kvq_writer_jobs`` gets a header stream that holds each offer until it is
-taken and tags the headers of each job in turn, ending each job with one end
-header. Beats and completion records are free, and a B comes only for a burst
-whose address has gone out. The harness follows one job end, chosen freely,
-and proves that done reports come one for each end header, in tag order, and
-that a job's report comes only after the B of every burst formed before its
-end header left the header queue. The header, end, address and track queues
-are tied to the model for the induction.
-
-The front end's assumption is the writer's guarantee, so completion records
-are written in dispatch order, one for each job.
-
-Known issue
-~~~~~~~~~~~
-
-``kvq_writer_retire`` is ``kvq_writer_jobs`` with one more assertion: no end
-in the writer's end queue waits on a burst mark that the B count has already
-passed. It fails at step 9 from reset. Two job ends are taken with the same
-mark, because the second job formed no burst (a job that failed validation or
-read an error in its first half), and a B arrives in the cycle in which the
-first job retires. The count then steps past the second job's mark. The
-writer retires an end only when the count equals its mark, so the second job
-and every later one wait until the count wraps, 128 bursts later at the
-shipped track depth, or for good once no more writes come. In the trace the
-bursts are two completion records, but any burst answered in that cycle does
-the same. ``dv/formal/run.py`` lists the proof as a known issue: its
-counterexample is printed and does not fail ``make formal``, while any other
-result of it still does.
-
-Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
