@@ -162,11 +162,12 @@ Timing
 
 ``make synth-kvq-unit-frontend`` synthesizes the front end alone at the slow
 corner with the engine's constraints in unit mode. It meets 2,500 ps with
-603 ps of slack on the netlist and 265 ps in the layout estimate, where the
+634 ps of slack on the netlist and 272 ps in the layout estimate, where the
 worst figure is the output budget of the unit enables. The worst path between
-registers runs from the descriptor ring base through the error address adder
-into the capture register (285 ps in the estimate). The take is not on it,
-because the completion slot test compares two flops.
+registers runs from the fetch pointer through the descriptor address adder
+into the request register. The take is not near it, because the completion
+slot test compares two flops. In the whole block (``make synth-kvq``) the
+front end's worst path has 508 ps of slack.
 
 Checker
 -------
