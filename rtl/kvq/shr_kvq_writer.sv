@@ -542,9 +542,10 @@ module shr_kvq_writer
     if (!rst_n) begin
       writer_fe_idle <= 1'b1;
     end else begin
+      // The done and record-response pulses are left out: they clear on the next edge, which
+      // the front end's enable always lets through, so the clocks can stop by the third edge.
       writer_fe_idle <= header_count == '0 && beat_count == '0 && !current_valid && !comp_held &&
-          aw_count == '0 && !m_axi_awvalid && w_count == '0 && !m_axi_wvalid && track_count == '0 && end_count == '0 &&
-          !writer_fe_done_valid && !writer_fe_comp_b_valid;
+          aw_count == '0 && !m_axi_awvalid && w_count == '0 && !m_axi_wvalid && track_count == '0 && end_count == '0;
     end
   end
 
