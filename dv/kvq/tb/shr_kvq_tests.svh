@@ -45,6 +45,8 @@ class shr_kvq_tests;
       "reset": reset_traffic();
       "power": power();
       "registers": registers();
+      "write-error-late": write_error_late();
+      "lookahead-close": lookahead_close();
       default: scoreboard.error($sformatf("no test named %s", name));
     endcase
     env.check_interrupts();
@@ -273,5 +275,6 @@ class shr_kvq_tests;
 
   `include "shr_kvq_tests_errors.svh"
   `include "shr_kvq_tests_system.svh"
+  `include "shr_kvq_tests_timing.svh"
 
 endclass
