@@ -195,6 +195,15 @@ Tests
    * - ``kvq-random-start``
      - The smoke jobs with every flop of the block starting from a random
        value.
+   * - ``kvq-write-error-late``
+     - A K write error on page 1 of a six-page job answered 1,500 cycles
+       late, so that later pages are written and answered OKAY behind it.
+       ``PAGES`` must stay at the failing page.
+   * - ``kvq-lookahead-close``
+     - A job of two or three pages, then a job of one or two table beats rung
+       one cycle later at each step of a sweep, with bursts returned in
+       issue order. One step makes the reader start the second job's table
+       read in the cycle the first job closes.
 
 Design review findings
 ----------------------
@@ -248,7 +257,8 @@ Cover points
 Covergroups are sampled in both simulators, and each bin also has a hit
 counter that every test prints, because the simulators' own coverage figures
 are not portable. ``make kvq-cover-points`` sums the counters over the suite
-and fails on any bin below its goal.
+and fails on any bin below its goal. ``make coverage`` sums them the same way
+over its Verilator runs of every test.
 
 .. list-table::
    :header-rows: 1
