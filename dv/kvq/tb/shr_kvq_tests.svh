@@ -47,6 +47,9 @@ class shr_kvq_tests;
       "registers": registers();
       "write-error-late": write_error_late();
       "lookahead-close": lookahead_close();
+      "desc-wrap": desc_wrap();
+      "comp-full": comp_full();
+      "tail-fetch": tail_fetch();
       default: scoreboard.error($sformatf("no test named %s", name));
     endcase
     env.check_interrupts();
@@ -276,5 +279,6 @@ class shr_kvq_tests;
   `include "shr_kvq_tests_errors.svh"
   `include "shr_kvq_tests_system.svh"
   `include "shr_kvq_tests_timing.svh"
+  `include "shr_kvq_tests_rings.svh"
 
 endclass

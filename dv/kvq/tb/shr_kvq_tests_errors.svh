@@ -267,6 +267,42 @@ task restart();
   env.registers.check(KVQ_REG_STATUS, 32'd0, KVQ_STATUS_HALTED);
 endtask
 
+// With FATAL clear, writes with bit 0 of PWDATA set to registers other than
+// CTRL, and a CTRL write of ENABLE = 0, leave the block halted: HALTED stays,
+// DESC_HEAD holds and no descriptor is read.
+task check_held_halt(int head);
+  logic [11:0] offsets[5] = '{
+      KVQ_REG_IRQ_ENABLE,
+      KVQ_REG_COMP_HEAD,
+      KVQ_REG_ERR_INFO,
+      KVQ_REG_IRQ_STATUS,
+      KVQ_REG_CTRL
+  };
+  logic [31:0] values[5];
+  longint unsigned desc_bytes;
+  values = '{32'd1, 32'(scoreboard.next_comp_index), 32'd1, 32'd1, 32'd0};
+  if (scoreboard.next_comp_index % 2 == 0) begin
+    scoreboard.error($sformatf("test setup: COMP_HEAD %0d is even", scoreboard.next_comp_index));
+  end
+  desc_bytes = scoreboard.desc_bytes_read;
+  foreach (offsets[i]) begin
+    if (offsets[i] == KVQ_REG_IRQ_ENABLE) env.monitor.irq_enable = values[i][2:0];
+    env.registers.write(offsets[i], values[i]);
+    repeat (2 * env.axi_memory.read_latency) @(posedge env.axi.clk);
+    env.registers.check(KVQ_REG_STATUS, KVQ_STATUS_HALTED | KVQ_STATUS_ASLEEP, 32'h0000_0077);
+    env.registers.check(KVQ_REG_CTRL, 32'd0, 32'h0000_0001);
+    env.registers.check(KVQ_REG_DESC_HEAD, 32'(head), 32'h0000_ffff);
+    if (scoreboard.desc_bytes_read != desc_bytes) begin
+      scoreboard.error(
+          $sformatf(
+          "descriptor read after a write of %h to offset %h while halted", values[i], offsets[i]));
+      desc_bytes = scoreboard.desc_bytes_read;
+    end
+  end
+  env.monitor.irq_enable = env.irq_enable;
+  env.registers.write(KVQ_REG_IRQ_ENABLE, 32'(env.irq_enable));
+endtask
+
 // A descriptor read error while an earlier job runs: that job completes,
 // the block halts at the failing descriptor, and runs it after a restart.
 task fatal_descriptor();
@@ -288,6 +324,7 @@ task fatal_descriptor();
   wait_job(running, 100000);
   check_halt(failing.desc_index, 0, failing.desc_index);
   check_capture(0, 0, 0, 0, failing.desc_addr);
+  check_held_halt(failing.desc_index);
   env.memory.read_errors.delete();
   restart();
   env.wait_jobs();

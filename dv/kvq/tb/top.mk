@@ -33,6 +33,9 @@ KVQ_TEST_SEEDS := \
   reset:121 \
   power:122 \
   registers:123 \
+  desc-wrap:128 \
+  comp-full:129 \
+  tail-fetch:130 \
   random-start:124
 
 kvq_test_name = $(word 1,$(subst :, ,$(1)))
