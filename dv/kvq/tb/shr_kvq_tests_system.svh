@@ -57,6 +57,8 @@ task power();
   int waited;
   real ratio;
   int DOORBELL_DELAYS[5] = '{0, 8, 17, 19, 24};
+  localparam int WAKE_EDGES = 2;
+  localparam int SLEEP_EDGES = 3;
   env.check_idle("after configuration");
   for (int format = 0; format < 2; format++) begin
     void'(post_of(DATA_WIDE, format, 6, env.rng.range(1, 16)));
@@ -90,6 +92,32 @@ task power();
       100.0 * OPERAND_MARGIN);
   if (shr_kvq_power_pkg::valid_words == 0) scoreboard.error("no valid word counted");
   else if (ratio > 1.0 + OPERAND_MARGIN) scoreboard.error("operand loads miss their target");
+
+  // writes that post nothing leave the clocks stopped
+  env.registers.write(KVQ_REG_DESC_TAIL, 32'(env.desc_tail));
+  env.registers.write(KVQ_REG_CTRL, 32'd1);
+  env.registers.write(KVQ_REG_IRQ_ENABLE, 32'(env.irq_enable));
+  env.registers.write(KVQ_REG_COMP_HEAD, 32'(scoreboard.next_comp_index));
+  env.registers.write(KVQ_REG_ERR_INFO, 32'd1);
+  env.check_idle("after writes that post nothing");
+
+  // worst wake and sleep latencies over the run, from the power monitor
+  $display(
+      "power: unit clocks tick on every edge from edge %0d after a posting write, worst of %0d wakes (bound %0d)",
+      shr_kvq_power_pkg::wake_latency_max, shr_kvq_power_pkg::wakes, WAKE_EDGES);
+  $display(
+      "power: unit clocks stopped from edge %0d after the last R beat or B, worst of %0d sleeps (bound %0d)",
+      shr_kvq_power_pkg::sleep_latency_max, shr_kvq_power_pkg::sleeps, SLEEP_EDGES);
+  if (shr_kvq_power_pkg::wakes == 0 || shr_kvq_power_pkg::sleeps == 0) begin
+    scoreboard.error("no wake or no sleep measured");
+  end
+  if (shr_kvq_power_pkg::wake_latency_max > WAKE_EDGES) scoreboard.error("wake latency missed");
+  if (shr_kvq_power_pkg::sleep_latency_max > SLEEP_EDGES) scoreboard.error("sleep latency missed");
+  if (shr_kvq_power_pkg::misses != 0) begin
+    scoreboard.error(
+        $sformatf(
+        "%0d edges broke the power monitor's wake or sleep rule", shr_kvq_power_pkg::misses));
+  end
 endtask
 
 // REGISTERS
