@@ -97,6 +97,17 @@ Checks in every test
    * - Idle
      - After every batch of jobs and at the end, ``STATUS`` reads ``ASLEEP``
        and no gated unit clock has an edge for 32 cycles (200 at the end).
+   * - Unit clock timing
+     - The power monitor keeps the software's view of the rings from the
+       accepted register writes and the records answered. While a posted
+       descriptor has no record, ``ENABLE`` is set and the block is not
+       halted, the unit clocks must tick on every edge from the second edge
+       after the write that opened it. Once no job is open and no read,
+       W beat or B is outstanding, the edge of the last R beat or B counts
+       as edge 0, the clocks must have stopped by edge 3 and stay stopped
+       until a write posts a descriptor. The same idle rule holds once a
+       halt has drained. All four clocks tick together, and on every edge
+       with a transfer outstanding. Any miss fails the test.
    * - Registers after jobs
      - ``COMP_TAIL`` and ``DESC_HEAD`` after each batch. The four counters
        against the traffic seen, in the tests that call for them.
@@ -172,8 +183,12 @@ Tests
    * - ``kvq-fatal-descriptor``
      - A descriptor read error while an earlier job runs. That job completes,
        then the block halts with ``FATAL_INFO``, ``DESC_HEAD``, the capture
-       registers and the interrupt checked, and runs the failing descriptor
-       after software clears ``FATAL`` and sets ``ENABLE``.
+       registers and the interrupt checked. With ``FATAL`` clear, writes of
+       bit 0 set to ``IRQ_ENABLE``, ``COMP_HEAD`` (odd), ``ERR_INFO`` and
+       ``IRQ_STATUS``, and a ``CTRL`` write of ``ENABLE`` = 0, must leave
+       ``HALTED`` set, ``ENABLE`` and ``DESC_HEAD`` unchanged and no
+       descriptor read for two read latencies after each. The block then
+       runs the failing descriptor once ``ENABLE`` is written.
    * - ``kvq-fatal-completion``
      - A completion write error (DECERR, then SLVERR) with four more jobs
        posted. The jobs taken before the halt have their records, the rest
@@ -186,8 +201,12 @@ Tests
    * - ``kvq-power``
      - Idle windows between jobs with no unit clock edge, doorbells swept
        from the previous job's completion AW to past its B, and the
-       conversion lanes' operand
-       loads, which fail when they exceed valid words by more than 2%.
+       conversion lanes' operand loads, which fail when they exceed valid
+       words by more than 2%. Writes that post nothing (the same tail,
+       ``ENABLE`` again, ``IRQ_ENABLE``, ``COMP_HEAD``, ``ERR_INFO``) must
+       leave the clocks stopped. Prints the worst wake and sleep edges of
+       the power monitor over the run, and fails above 2 and 3 or when
+       either was not measured.
    * - ``kvq-registers``
      - Reset values, read-only registers, reserved bits, strobes, unlisted
        offsets, refused ring sizes and ring writes while enabled, ``pslverr``
@@ -204,6 +223,23 @@ Tests
        one cycle later at each step of a sweep, with bursts returned in
        issue order. One step makes the reader start the second job's table
        read in the cycle the first job closes.
+   * - ``kvq-desc-wrap``
+     - Descriptor rings of three and two entries. Software first posts into
+       each entry as soon as ``DESC_HEAD`` has passed it, 24 jobs a ring,
+       then fills the ring in batches with the block idle between them.
+       Each ring wraps twelve times or more.
+   * - ``kvq-comp-full``
+     - A completion ring of four slots and eleven short jobs rung at once.
+       Software holds ``COMP_HEAD`` back and moves it one to three slots at
+       a time. With the ring full, the records written must be exactly
+       ``COMP_HEAD`` + 3, ``COMP_TAIL`` and ``DESC_HEAD`` must match,
+       ``IN_FLIGHT`` must be 0, the clocks must run while descriptors wait,
+       and every unread record must still be in memory.
+   * - ``kvq-tail-fetch``
+     - One job rung, then more posted and rung at steps from its
+       descriptor's AR to a few cycles past its data, so that ``DESC_TAIL``
+       moves while the fetch is under way. Every descriptor must be read
+       once, in ring order.
 
 Design review findings
 ----------------------
