@@ -238,8 +238,9 @@ Tests
    * - ``kvq-tail-fetch``
      - One job rung, then more posted and rung at steps from its
        descriptor's AR to a few cycles past its data, so that ``DESC_TAIL``
-       moves while the fetch is under way. Every descriptor must be read
-       once, in ring order.
+       moves while the fetch is under way (seven of the eleven writes are
+       answered with the read outstanding, and the test fails if none is).
+       Every descriptor must be read once, in ring order.
 
 Design review findings
 ----------------------

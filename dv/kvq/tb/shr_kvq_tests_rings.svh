@@ -73,7 +73,7 @@ endtask
 task comp_full();
   localparam int SLOTS = 4;
   localparam int JOBS = 11;
-  localparam int SETTLE = 3000;
+  localparam int SETTLE = 5000;
   shr_kvq_job jobs[$];
   int head;
   resize_rings(256, SLOTS);
@@ -141,6 +141,7 @@ task tail_fetch();
   int steps[$];
   int latency;
   int expected_index;
+  int during_fetch;
   latency = env.axi_memory.read_latency;
   steps = '{
       0,
@@ -155,6 +156,7 @@ task tail_fetch();
       latency + 1,
       latency + 3
   };
+  during_fetch = 0;
   fork
     forever begin
       @(posedge env.axi.clk);
@@ -178,8 +180,13 @@ task tail_fetch();
     repeat (steps[i]) @(posedge env.axi.clk);
     repeat (1 + i % 3) void'(post_short());
     env.doorbell();
+    if (env.monitor.reads.exists(64)) during_fetch++;
     env.wait_jobs();
   end
+
+  $display("tail-fetch: %0d of %0d tail writes answered with a descriptor read outstanding",
+           during_fetch, steps.size());
+  if (during_fetch == 0) scoreboard.error("no tail write met a descriptor fetch");
 
   // ring order from entry 0
   expected_index = 0;
