@@ -170,6 +170,8 @@ test-verilator: $(addprefix verilator-,$(VERILATOR_TESTS))
 # of each unit must reach the goal for lines and for branches. The top level is
 # wiring only and has no coverage points. The SRAM macro models stand in for
 # the PDK's macros and are left out of every row, the all-units row included.
+# Another block adds its builds, runs, data files, rows and cover-point checks
+# to the COVERAGE_ lists below, and its rows are reported with the engine's.
 COVERAGE_GOAL := 90
 COVERAGE_UNITS := frontend walker axi mul_array topk softmax output common
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -180,13 +182,28 @@ COVERAGE_TESTS = $(COVERAGE_FIRST) \
 COVERAGE_UNIT_DATA = $(addprefix $(TB_COVERAGE_DIR)/unit-,$(addsuffix .dat,$(COVERAGE_UNIT_RUNS)))
 LCOV_FLAGS := --rc branch_coverage=1 --ignore-errors inconsistent,unused
 
+# A row is NAME=PATTERN,PATTERN over the source paths of the trace file.
+coverage_empty :=
+coverage_space := $(coverage_empty) $(coverage_empty)
+coverage_comma := ,
+COVERAGE_BUILDS := coverage-build
+COVERAGE_RUNS = $(COVERAGE_FIRST_RUNS) $(addprefix coverage-,$(COVERAGE_TESTS)) \
+  $(addprefix coverage-unit-,$(COVERAGE_UNIT_RUNS)) $(COVERAGE_MORE_RUNS)
+COVERAGE_DATA = $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS))) $(COVERAGE_UNIT_DATA)
+COVERAGE_CLEAN = $(TB_COVERAGE_DIR)/*.dat $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS)))
+COVERAGE_ROWS = $(foreach unit,$(COVERAGE_UNITS),$(unit)=rtl/$(unit)/*) \
+  all=$(subst $(coverage_space),$(coverage_comma),$(foreach unit,$(COVERAGE_UNITS),rtl/$(unit)/*))
+COVERAGE_CHECKS := coverage-points
+
 coverage-build:
 	$(call verilator_build,$(TB_COVERAGE_DIR),--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
-coverage: coverage-build
-	@rm -f $(TB_COVERAGE_DIR)/*.dat $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS)))
-	@$(MAKE) --no-print-directory -k -j $(VERILATOR_JOBS) $(addprefix coverage-,$(COVERAGE_TESTS)) \
-	  $(addprefix coverage-unit-,$(COVERAGE_UNIT_RUNS)); \
+# The builds run side by side, then every run of every block shares the cores.
+coverage:
+	@$(MAKE) --no-print-directory -j 2 $(COVERAGE_BUILDS)
+	@rm -f $(COVERAGE_CLEAN)
+	@mkdir -p $(TB_COVERAGE_DIR)
+	@$(MAKE) --no-print-directory -k -j $(VERILATOR_JOBS) $(COVERAGE_RUNS); \
 	  echo $$? > $(TB_COVERAGE_DIR)/runs.status
 	@$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	runs=$$(cat $(TB_COVERAGE_DIR)/runs.status); \
@@ -195,20 +212,17 @@ coverage: coverage-build
 
 # Merges the runs' data and checks it against the goals.
 coverage-report:
-	@for data in $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS))) \
-	  $(COVERAGE_UNIT_DATA); do \
+	@for data in $(COVERAGE_DATA); do \
 	  [ -s $$data ] || { echo "$$data: no coverage data"; exit 1; }; \
 	done
-	verilator_coverage -write $(TB_COVERAGE_DIR)/merged.dat \
-	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS))) $(COVERAGE_UNIT_DATA)
+	verilator_coverage -write $(TB_COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)
 	verilator_coverage -write-info $(TB_COVERAGE_DIR)/merged.info $(TB_COVERAGE_DIR)/merged.dat
 	python3 dv/coverage/exclude.py --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --out $(TB_COVERAGE_DIR)/kept.info $(TB_COVERAGE_DIR)/merged.info
 	@status=0; \
-	printf "%-10s %-34s %s\n" unit lines branches; \
-	set -f; for unit in $(COVERAGE_UNITS) all; do \
-	  patterns="rtl/$$unit/*"; \
-	  [ $$unit = all ] && patterns="$(foreach unit,$(COVERAGE_UNITS),rtl/$(unit)/*)"; \
+	printf "%-14s %-34s %s\n" unit lines branches; \
+	set -f; for row in $(COVERAGE_ROWS); do \
+	  unit=$${row%%=*}; patterns=$$(echo "$${row#*=}" | tr , " "); \
 	  lcov --quiet $(LCOV_FLAGS) --extract $(TB_COVERAGE_DIR)/kept.info $$patterns \
 	    -o $(TB_COVERAGE_DIR)/$$unit.info > $(TB_COVERAGE_DIR)/$$unit.lcov.log 2>&1 \
 	    || { echo "$$unit: no coverage data"; cat $(TB_COVERAGE_DIR)/$$unit.lcov.log; exit 1; }; \
@@ -220,12 +234,21 @@ coverage-report:
 	  if [ -z "$$lines" ] || [ -z "$$branches" ]; then \
 	    echo "$$unit: no line or branch summary"; cat $(TB_COVERAGE_DIR)/$$unit.summary; exit 1; \
 	  fi; \
-	  printf "%-10s %-34s %s\n" $$unit "$$lines" "$$branches"; \
+	  printf "%-14s %-34s %s\n" $$unit "$$lines" "$$branches"; \
 	done; \
 	[ $$status -eq 0 ] || echo "coverage: a row is below $(COVERAGE_GOAL)% of its lines or branches"; \
-	python3 dv/coverage/cover_points.py --table $(TB_COVERAGE_DIR)/cover_points.txt \
-	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS))) || status=1; \
+	echo $$status > $(TB_COVERAGE_DIR)/rows.status
+	@status=$$(cat $(TB_COVERAGE_DIR)/rows.status); \
+	for check in $(COVERAGE_CHECKS); do \
+	  $(MAKE) --no-print-directory $$check || status=1; \
+	done; \
 	[ $$status -eq 0 ]
+
+# The cover points of the coverage build's runs.
+.PHONY: coverage-points
+coverage-points:
+	python3 dv/coverage/cover_points.py --table $(TB_COVERAGE_DIR)/cover_points.txt \
+	  $(addprefix $(TB_COVERAGE_DIR)/,$(addsuffix .log,$(COVERAGE_TESTS)))
 
 # The cover points of the simulator's run of the same tests, summed the same
 # way, as the last step of the top-level tests.

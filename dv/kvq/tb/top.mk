@@ -33,6 +33,8 @@ KVQ_TEST_SEEDS := \
   reset:121 \
   power:122 \
   registers:123 \
+  write-error-late:126 \
+  lookahead-close:127 \
   desc-wrap:128 \
   comp-full:129 \
   tail-fetch:130 \
@@ -149,3 +151,34 @@ kvq-test-verilator: $(addprefix kvq-verilator-,$(KVQ_VERILATOR_TESTS))
 kvq-coverage-build:
 	$(call kvq_verilator_build,$(KVQ_COVERAGE_DIR),--coverage-line --coverage-user dv/coverage/coverage.vlt)
 test-verilator: kvq-test-verilator
+
+# LINE, BRANCH AND COVER-POINT COVERAGE
+# make coverage builds this testbench beside the engine's, runs every test of
+# KVQ_TEST_SEEDS and the quantizer unit testbench on it, and merges their data
+# with the engine's. Each unit is a row of files named by its prefix, and its
+# submodules are in its row. The top level is wiring only. The cover points are
+# summed over the same runs' logs.
+KVQ_COVERAGE_UNITS := frontend reader buffer quant writer
+KVQ_COVERAGE_FIRST := standard
+KVQ_COVERAGE_TESTS = $(KVQ_COVERAGE_FIRST) \
+  $(filter-out $(KVQ_COVERAGE_FIRST),$(foreach test,$(KVQ_TEST_SEEDS),$(call kvq_test_name,$(test))))
+
+COVERAGE_BUILDS += kvq-coverage-build
+COVERAGE_FIRST_RUNS += $(addprefix kvq-coverage-,$(KVQ_COVERAGE_FIRST))
+COVERAGE_MORE_RUNS += $(addprefix kvq-coverage-,$(filter-out $(KVQ_COVERAGE_FIRST),$(KVQ_COVERAGE_TESTS)))
+COVERAGE_UNIT_RUNS += kvq-quant
+COVERAGE_DATA += $(addprefix $(KVQ_COVERAGE_DIR)/,$(addsuffix .dat,$(KVQ_COVERAGE_TESTS)))
+COVERAGE_CLEAN += $(KVQ_COVERAGE_DIR)/*.dat $(addprefix $(KVQ_COVERAGE_DIR)/,$(addsuffix .log,$(KVQ_COVERAGE_TESTS)))
+COVERAGE_ROWS += $(foreach unit,$(KVQ_COVERAGE_UNITS),kvq-$(unit)=rtl/kvq/shr_kvq_$(unit)*) kvq-all=rtl/kvq/*
+COVERAGE_CHECKS += kvq-coverage-points
+
+.PHONY: kvq-coverage-points coverage-unit-kvq-quant
+kvq-coverage-points:
+	python3 dv/coverage/cover_points.py --table $(KVQ_COVERAGE_DIR)/cover_points.txt \
+	  $(addprefix $(KVQ_COVERAGE_DIR)/,$(addsuffix .log,$(KVQ_COVERAGE_TESTS)))
+
+coverage-unit-kvq-quant:
+	@mkdir -p $(TB_COVERAGE_DIR)
+	@$(MAKE) --no-print-directory test-kvq-quant-verilator KVQ_QUANT_VERILATOR=$(KVQ_COVERAGE_DIR)/quant \
+	  KVQ_QUANT_VERILATOR_OPTIONS="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
+	  KVQ_QUANT_VERILATOR_ARGS=+verilator+coverage+file+$(TB_COVERAGE_DIR)/unit-kvq-quant.dat
