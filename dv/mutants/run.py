@@ -30,7 +30,34 @@ def build_ok(tree, block):
     return result.returncode == 0
 
 
-def run_row(row, work, block):
+def source_files(tree, list_file):
+    """The absolute paths of a file list's sources, nested lists included."""
+    files = []
+    for line in (tree / list_file).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            files += source_files(tree, line[3:].strip())
+        elif line and not line.startswith(("+", "-")):
+            files.append(str(tree / line))
+    return files
+
+
+def prove_equivalent(tree, block, top, work):
+    """eqy proves the mutated copy's module equal to the design's, register by register."""
+    sections = []
+    for name, root in (("gold", ROOT), ("gate", tree)):
+        files = " ".join(source_files(root, block["files"]) + source_files(root, "rtl/macros/macros.f"))
+        sections.append(f"[{name}]\nread_slang --top {top} {files}\nprep -top {top}\nmemory_map\n")
+    config = work / "equivalence.eqy"
+    config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    result = subprocess.run(["eqy", "-f", config.name, "-j", str(os.cpu_count() or 2), "-d",
+                             "equivalence"], cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    (work / "equivalence.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0
+
+
+def run_row(row, work, block, equivalent_top=None):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -62,8 +89,16 @@ def run_row(row, work, block):
     except subprocess.TimeoutExpired:
         return "time-out"
     (work / f"{row['id']}.log").write_text(result.stdout + result.stderr)
+    outcome = "killed" if result.returncode != 0 else "survived"
+    if outcome == "survived" and equivalent_top:
+        proof = work / f"{row['id']}-eqy"
+        if proof.exists():
+            shutil.rmtree(proof)
+        proof.mkdir()
+        outcome = "equivalent (eqy)" if prove_equivalent(tree, block, equivalent_top, proof) \
+            else "survived (eqy found a difference)"
     shutil.rmtree(tree)
-    return "killed" if result.returncode != 0 else "survived"
+    return outcome
 
 
 def main():
@@ -81,6 +116,12 @@ def main():
     if waiver_file.exists():
         with waiver_file.open() as handle:
             waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    # Survivors named here are proved equal to the design by eqy on the module given.
+    equivalents = {}
+    equivalent_file = ROOT / "dv" / "mutants" / f"{args.block}_equivalent.csv"
+    if equivalent_file.exists():
+        with equivalent_file.open() as handle:
+            equivalents = {row["id"]: row["top"] for row in csv.DictReader(handle)}
     with table.open() as handle:
         rows = list(csv.DictReader(handle))
     units = set(filter(None, args.units.split(",")))
@@ -93,13 +134,14 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     killed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, work, block), rows))
+        outcomes = list(pool.map(lambda row: run_row(row, work, block, equivalents.get(row["id"])),
+                                 rows))
     for row, outcome in zip(rows, outcomes):
         waived = row["id"] in waivers and outcome == "survived"
         note = f" (waived: {waivers[row['id']]})" if waived else ""
         print(f"{row['id']} {row['unit']:9} {row['file']}:{row['line']} {row['operator']:16} "
               f"{outcome}{note}")
-        if outcome == "killed":
+        if outcome in ("killed", "equivalent (eqy)"):
             killed += 1
         elif not waived:
             failed += 1
