@@ -7,7 +7,7 @@
 POWER_BUILD := $(BUILD)/power
 POWER_NETLIST ?= $(BUILD)/synth/shr_attn/shr_attn.v
 POWER_SEED := 19
-POWER_RUN_INPUTS := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/common/*.sv \
+POWER_RUN_INPUTS := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/common/*.sv dv/common/*.f \
   dv/common/*.svh dv/model/*.sv dv/model/*.svh dv/model/*.f dv/checkers/*.sv)
 POWER_THREADS ?= 2
 
