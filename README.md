@@ -5,7 +5,13 @@ SystemVerilog for one 400 MHz clock on ASAP7. For each KV head it scores up to
 8,192 pages of 16 tokens from per-page key bounds, keeps the best k pages plus
 page 0 and the four most recent, and runs exact BF16 attention with FP32
 accumulation over only those pages for up to four query heads. Append jobs
-fold a new key into its page's summary.
+fold a new key into its page's summary. This is release 1.0 of the engine.
+
+The repository also holds Shrike-KVQ, an FP8 quantizer for KV-cache pages
+with its own top (`shr_kvq`). The two blocks share the cells in `rtl/common`
+and the testbench pieces in `dv/common`, and each can be used alone.
+
+## Shrike-ATTN engine
 
 ```
                  APB            AXI4 manager (512-bit data, 40-bit address)
@@ -28,7 +34,7 @@ fold a new key into its page's summary.
                               +-------------+         +---------+
 ```
 
-## Features
+### Features
 
 - Descriptor and completion rings in memory, four jobs in flight, a level
   interrupt with per-cause enables, error capture and performance counters
@@ -55,26 +61,88 @@ plan is `doc/design_review.rst`, the protocol models are described in
 `doc/models.rst`, the proofs in `doc/formal.rst` and the test plan with its
 cover points in `doc/test_plan.rst`.
 
+## Shrike-KVQ quantizer
+
+The quantizer reads BF16 pages in the engine's frame format and writes each
+page as an FP8 frame (E4M3 or E5M2, chosen per job) with one power-of-two
+scale for K and one for V and the keys' per-channel minimum and maximum codes
+inline. It has the same kinds of port as the engine: one AXI4 manager
+(512-bit data, 40-bit addresses, 7-bit IDs), one APB4 subordinate and one
+level interrupt, on one clock.
+
+```
+              APB                         AXI4 manager
+               |              AR                 R               AW, W, B
+        +------+------+   +--------+   +----------------+   +----------+
+ irq <--| front end   |-->| reader |-->|  page buffer   |   |  writer  |
+        | regs, jobs, |   | tables,|   | landing by ID, |   | bursts,  |
+        | completions |<--| slots  |<--| 8 half-slots,  |   | B, pages,|
+        +------+------+   +---+----+   | maxima         |   | jobs     |
+               ^  descriptors ^ free   +-------+--------+   +----+-----+
+               |              |                | halves, words   ^
+               |              |        +-------v--------+        |
+               |              +--------|   quantizer    |--------+
+               |                       | scale, lanes,  | headers, beats
+               +-- completions, done --| summary        |
+                                       +----------------+
+```
+
+### Features
+
+- Jobs of 1 to 65,535 pages from two block tables (source and destination),
+  descriptor and completion rings, four jobs in flight, the engine's register
+  layout and interrupt causes (register header in `sw/shr_kvq_regs.h`). The
+  ring, APB, interrupt, error-capture and clock-enable logic is shared with
+  the engine's front end in `rtl/common`.
+- One page read beat a cycle: both block tables fetched one beat ahead, each
+  half (K or V of a page) read as eight 8-beat bursts into one of eight
+  half-slots on sixteen one-port 64 × 256 macros, landing by ID and beat
+  count with bursts returned in any order and interleaved.
+- A masked 32-way magnitude maximum per beat sets each half's scale, so
+  zeros, subnormals, infinities, NaNs and masked tokens never set it.
+- 32 conversion lanes with rounding to nearest even, FP8 subnormals,
+  saturation of E4M3 infinities and the format's NaN, two words packed to one
+  write beat, the per-channel key summary and a five-beat trailer.
+- Nine write bursts a page on one ID, with completions between them, page and
+  job retirement in order, and the number of leading pages written reported
+  on every error. Every job, failed or not, closes with an end marker in the
+  half-slot ring, so completions stay in job order.
+- Descriptor validation, read errors on pages and on either block table,
+  address faults, write errors and the engine's fatal halt, all with status
+  codes and error capture.
+- A clock gate per unit; no flop outside the front end is clocked while idle,
+  and every macro's chip enable is low except on a cycle that reads or writes
+  it.
+
+The specification is `doc/kvq/interface.rst`, the unit structure
+`doc/kvq/microarchitecture.rst` with the unit notes beside it, the model and
+its NumPy check `doc/kvq/models.rst`, and the test plan
+`doc/kvq/test_plan.rst`. The quantizer's review findings are in
+`doc/design_review.rst` and its proofs in `doc/formal.rst`.
+
 ## Running
 
 ```
-make lint test elab      # lint and formatting, every unit and top-level test, the design-read check
-make mutants             # the 30 deliberate test bugs against their tests
+make lint test elab      # lint and formatting, every unit and top-level test of both blocks, the design-read check
+make mutants             # the deliberate test bugs of both blocks against their tests
 make formal              # the proofs at small sizes
-make coverage            # line, branch and cover-point coverage of the whole top-level suite
+make coverage            # line, branch and cover-point coverage of both blocks' suites
 ```
 
 CI (`.ci/run`) installs lcov and the Python packages in `dv/requirements.txt`,
-then runs these four commands. The test suite is described in `dv/README.rst`.
+then runs these four commands. The test suites are described in
+`dv/README.rst` and `doc/kvq/test_plan.rst`.
 
 Outside CI:
 
 ```
 make model               # the Murphi models of the read stream and the append hazard
-make synth               # the whole design through synthesis at the slow corner
-make pnr                 # each unit through layout at both corners
-make eqcheck             # each unit's synthesized netlist against its RTL
-make eqcheck-routed      # each unit's routed netlist against its RTL
+make synth               # the engine through synthesis at the slow corner
+make synth-kvq           # the quantizer likewise
+make pnr                 # each engine unit through layout at both corners
+make eqcheck             # each engine unit's synthesized netlist against its RTL
+make eqcheck-routed      # each engine unit's routed netlist against its RTL
+make eqcheck-top         # the engine's top level with its units as black boxes
 make gls-smoke gls-reset # the synthesized netlist in simulation, and leaving reset from X
 make power               # report_power of the standard job's windows
 ```
@@ -85,7 +153,7 @@ equivalence and power are in `syn/README.rst`.
 
 ## Results
 
-### Standard job
+### Engine standard job
 
 8,192 pages, k = 256, four heads, 300-cycle memory, no backpressure, measured
 by the testbench's own monitors (`make top-standard`).
@@ -108,125 +176,156 @@ selector's last page leaves 370 cycles after the last score for k = 256
 (`make test-topk`); a page's probabilities are ready 41 cycles after its last
 logit against a budget of 64 (`make test-softmax`).
 
+### Quantizer standard job
+
+2,048 pages, E4M3, nine valid tokens in the last page, 300-cycle memory, no
+backpressure, measured by the testbench's monitors (`make kvq-standard`).
+
+| Figure | Target | Measured |
+|---|---|---|
+| Doorbell to completion record | at most 290,000 cycles | 265,125 cycles |
+| Cycles with a valid read beat, first page beat to last | at least 90% | 99.51% |
+| Bytes read over pages, block tables and descriptor | within 1% | 16,793,664, equal |
+| Bytes written | the frames' K, V and trailer beats and the record | 9,043,968 and 64, equal |
+| Codes, scales, trailers and records | equal to the model | equal |
+| Lane operand loads over valid words (`make kvq-power`) | at most 2% more | 0.000% more |
+| Unit clock edges while idle (every test) | none | 0 |
+
+One-page jobs back to back, with the format changing between them, run at
+603 cycles a page (`make kvq-back-to-back`), because each job's two block-table
+reads go out one after the other on one ID. The unit clocks start on the
+second edge after a posting write and stop by the second edge after the last
+R beat or B response, against a bound of three (`make kvq-power`).
+
 ### Verification
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests, directed and constrained random | `make test` | all pass |
-| Deliberate test bugs | `make mutants` | 30 of 30 killed |
-| Proofs (seven unbounded, two bounded, two covers) | `make formal` | 10 of 10 |
-| Lines, all units | `make coverage` | 99.4% (2,503 of 2,519) |
-| Branches, all units | `make coverage` | 98.5% (2,264 of 2,298) |
-| Cover-point bins at their goals | `make coverage`, `make test` | 126 of 126 |
+| Unit and top-level tests of both blocks, directed and constrained random | `make test` | all pass |
+| Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
+| Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
+| Proofs, engine and quantizer | `make formal` | 16 of 16 (10 engine, 6 quantizer), 45 s |
+| Lines and branches, engine units | `make coverage` | 99.4% of lines (2,513 of 2,529), 99.0% of branches (3,566 of 3,603) |
+| Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,170), 100.0% of branches (1,146) |
+| Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 102 of 102 |
 
-Every unit is above 90% of its lines and branches; the lowest is the multiply
-array's branches at 95.0%. Two default arms of state machines are excluded,
-each with its reason in `dv/coverage/exclusions.txt`.
+Every engine unit is above 95% of its lines and branches; the lowest is the
+multiply array's branches at 95.0%. Every quantizer unit is at 100% of both.
+Two default arms of the engine's state machines and three of the
+quantizer's are excluded, each with its reason in
+`dv/coverage/exclusions.txt`. The proofs are described in `doc/formal.rst`;
+the engine's reorder buffer and heap checks are bounded (see the known
+issues), and the quantizer's six are unbounded.
 
 ### Implementation
 
-Synthesis (`make synth`) builds the whole design at the slow corner, and the
-target fails on a negative slack in the path report at 2,500 ps with 50 ps of
-clock uncertainty.
+Synthesis (`make synth`, `make synth-kvq`) builds each block at the slow
+corner, and the target fails on a negative slack in the path report at
+2,500 ps with 50 ps of clock uncertainty.
 
-| Figure | Result |
-|---|---|
-| Cells | 970,322 |
-| Registers | 191,890 |
-| Area | 147,618 um² with 4 × fakeram7_256x256 and 2 × fakeram7_128x64 |
-| Worst slack of the path report | +9.1 ps, in the multiply array's pass-1 reduction tree |
+| Figure | Engine (`make synth`) | Quantizer (`make synth-kvq`) |
+|---|---|---|
+| Cells | 970,322 | 105,583 |
+| Registers | 191,890 | 28,038 |
+| Area | 147,618 um² | 40,460 um² |
+| Macros | 4 × fakeram7_256x256, 2 × fakeram7_128x64 | 16 × fakeram7_64x256 |
+| Worst slack of the path report | +9.1 ps, multiply array's pass-1 tree | +322.9 ps, reader's destination frame address |
 
-Layout (`make pnr`) runs the units one at a time at the slow (WC) and fast
-(BC) corners at 2,500 ps. Slacks are in picoseconds after routing and
-extraction.
+Layout (`make pnr`) runs the engine's units one at a time, each at full size,
+at the slow (WC) and fast (BC) corners at 2,500 ps, from the unit netlists of
+`make synth-units`. Slacks are in picoseconds after routing and extraction;
+every net is routed and the router reports no DRC violation. The routed
+netlist of every unit is proved equal to its RTL (`make eqcheck-routed`).
 
-| Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC |
-|---|---|---|---|---|---|---|---|
-| Front end | full | 17,533 | +511.4 | +44.9 | +604.0 | +18.9 | 0 |
-| Page walker | full | 64,479 | +577.9 | +38.8 | +852.8 | +16.0 | 0 |
-| AXI engine | full | 68,233 | +763.6 | +27.0 | +863.0 | +10.6 | 0 |
-| Top-k selector | full | 34,817 | +440.2 | +41.2 | +869.7 | +18.1 | 0 |
-| Softmax unit | full | 75,133 | +429.1 | +55.7 | +831.6 | +18.6 | 0 |
-| Output unit | full | 306,823 | +508.5 | +14.8 | +846.0 | +10.7 | 0 |
-| Multiply array | 2 of 4 heads | 261,012 | +673.8 | +18.9 | +828.3 | +13.6 | 0 |
+| Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
+|---|---|---|---|---|---|---|
+| Front end | 17,476 | +449.7 | +50.1 | +569.2 | +19.5 | proved |
+| Page walker | 64,249 | +601.9 | +24.2 | +851.3 | +18.4 | proved |
+| AXI engine | 68,263 | +735.3 | +30.0 | +843.7 | +15.3 | proved |
+| Multiply array | 514,575 | +637.0 | +8.4 | +803.5 | +3.0 | proved |
+| Top-k selector | 34,816 | +534.6 | +48.7 | +870.5 | +19.7 | proved |
+| Softmax unit | 75,124 | +466.2 | +53.7 | +837.3 | +18.1 | proved |
+| Output unit | 305,381 | +657.4 | +15.4 | +839.9 | +7.3 | proved |
 
-Every net of every unit is routed. The multiply array is laid out with two of
-its four heads of lanes (the parameter `BUILT_HEADS`), because at full size
-the router needed more memory than the build machine has. These runs took unit
-netlists synthesized before the synthesis settings of `make synth` were
-added, and have not been repeated with them.
-
-The equivalence checker proves every unit's synthesized netlist equal to its
-RTL (`make eqcheck`), and the routed netlists of the front end, walker, AXI
-engine and top-k selector (`make eqcheck-routed`). The softmax and output
-units' routed netlists were proved for their layouts before the last
-arithmetic-cell changes, and their current layouts have not been proved. The
-synthesized netlist of the whole design runs the smoke job in simulation with the same result as
-the RTL (`make gls-smoke`), and started from unknown state it leaves reset
-with every control output known (`make gls-reset`).
+The engine's top level (reset synchronizer, six clock gates and the wiring
+between units) is proved against its RTL with the units as black boxes
+(`make eqcheck-top`). The synthesized netlist of the whole engine runs the
+smoke job in simulation with the same result as the RTL (`make gls-smoke`),
+and started from unknown state it leaves reset with every control output known
+(`make gls-reset`).
 
 ### Power
 
 `make power` runs OpenSTA's `report_power` at the slow corner on each unit's
 module of the `make synth` netlist, with every register and port annotated
-from three windows of the standard job in RTL simulation (1,000 cycles in
-pass 1, 1,000 in pass 2, and 32 idle cycles after the completion interrupt,
-with every unit clock stopped). The job average weights the windows by the
-job's measured cycles: 66,268 in pass 1, 34,199 in pass 2, and the other 1,863
-at idle power. Clock tree and wires are not in these figures. Figures in mW:
+from three windows of the engine's standard job in RTL simulation (1,000
+cycles in pass 1, 1,000 in pass 2, and 32 idle cycles after the completion
+interrupt, with every unit clock stopped). The job average weights the windows
+by the job's measured cycles: 66,268 in pass 1, 34,199 in pass 2, and the
+other 1,863 at idle power. The figures leave out the clock tree, all wires,
+the top level's 181 cells (the six unit clock gates among them) and glitches.
+The run takes about 80 minutes, most of it in the multiply array's reports.
+Figures in mW:
 
 | Unit | Pass 1 | Pass 2 | Idle | Job average |
 |---|---|---|---|---|
-| Multiply array | not finished | not finished | not finished | — |
-| Output unit | 18.85 | 35.05 | not run | — |
-| Softmax unit | 5.78 | 7.37 | 0.128 | 6.21 |
+| Multiply array | 85.22 | 85.28 | 0.862 | 83.70 |
+| Output unit | 18.85 | 35.05 | 0.516 | 23.93 |
 | AXI engine | 11.49 | 11.44 | 0.617 | 11.27 |
-| Page walker | 5.17 | 5.10 | 0.107 | 5.05 |
+| Softmax unit | 5.78 | 7.37 | 0.128 | 6.21 |
 | Top-k selector | 5.25 | 5.27 | 0.320 | 5.17 |
+| Page walker | 5.17 | 5.10 | 0.107 | 5.05 |
 | Front end | 1.39 | 1.40 | 1.39 | 1.39 |
+| Engine, sum of units | 133.14 | 150.90 | 3.94 | 136.73 |
 
-There is no total for the whole engine yet (see the known issues);
-`syn/README.rst` has the method and what each figure annotates.
+`syn/README.rst` has the method and what each figure annotates. The
+quantizer has no power figure yet.
 
 ## Known issues
+
+Engine:
 
 - The timing margin is thin. `make synth` passes with +9.1 ps in the
   multiply array's pass-1 reduction tree, so a small change there can fail
   the gate. Synthesis builds the paths between registers for 85% of the
   period to reach this, while the constraints keep 2,500 ps; with the tool's
   default settings the path report of an earlier build was −306 ps.
-- The multiply array is laid out at two of its four heads, not at full size.
-  Its routed netlist, and the current routed netlists of the softmax and
-  output units, have not been proved equal to their RTL. Layout and the
-  equivalence proofs ran on unit netlists synthesized before the synthesis
-  settings of `make synth`, and have not been repeated with them.
+- The multiply array synthesized alone (`make synth-unit-mul_array`, the
+  netlist that layout takes) misses the synthesis gate by 59.2 ps, on a
+  register path inside an FP32 adder's alignment stage of a head tree. Its
+  layout closes timing at both corners after repair (+637.0 ps setup at WC),
+  and the same unit inside `make synth` passes, but `make synth-units` fails
+  until that stage is shortened in the RTL.
 - The units have not been assembled into one layout, so the paths between
   units are covered only by the port budgets of the constraints. No DRC or
   LVS deck has been run on the GDS beyond the router's own checks.
-- There is no equivalence proof of the top level (the reset synchronizer,
-  the unit clock gates and the wiring between units), because synthesis
-  reshapes the ports of the kept units.
+- The top-level equivalence proof (`make eqcheck-top`) runs with the
+  checker's guard against pulses on clocks and resets turned off, because
+  with it on the proof ends undecided. Glitch-free unit clocks are argued from
+  the clock-gate latch, not proved, and the top of the `make synth` netlist
+  itself is not proved, because synthesis reshapes the ports of the kept
+  units. `make eqcheck` has not been run again on the current synthesized
+  unit netlists; their routed netlists are proved.
 - The gate-level runs are functional only (no cell delays) and cover the
   smoke job and the reset bench. The bound checkers are left out of netlist
   runs, because their targets' internal signals are gone.
-- The power figure of the standard job is incomplete, so `make power` fails.
-  One `report_power` on the multiply array (465,000 cells, about half the
-  design) did not finish within 17 minutes, and the output unit's idle window
-  has not been run, so there is no total and no job average for the engine.
+- The power figure leaves out the clock tree, the wires and the top level's
+  clock gates, and the idle cycles around the passes are weighted at idle
+  power, so the job average is a lower bound.
 - Two proofs are bounded. The reorder buffer is proved for 16 cycles at 2
-  slots (an unbounded run at 4 slots gave no answer in 9 minutes), and the
-  heap for 20 cycles over its first three levels only, because the top-k
-  package fixes the heap at 256 entries. The simulation's heap-order
-  assertion reads only the flop levels, not the SRAM level and the leaf.
-  The front end's dispatch order is checked in simulation only.
+  slots (an unbounded run at 4 slots gave no answer in 9 minutes). The heap
+  is checked at 8 entries, every level included, for 8 cycles (one operation)
+  from any state in which it can stand idle, which covers runs whose
+  operations enter at least 7 cycles apart; the deeper checks at two
+  operations and at 16 entries run outside `make formal`
+  (`make formal-topk-deep`). That the assumed idle states include every
+  reachable one is argued in `doc/formal.rst`, not proved.
 - The multiply array has 31% more registers and the output unit 16% more than
   before the timing work, from the lane multiplier's extra stages and the
   adders' round stage, which costs power.
 - Under Verilator a `dist` bucket is drawn before the other constraints are
   solved, so many random draws fail there and are drawn again, and the random
   tests draw other values for the same seed than in the simulator.
-- The top-k unit testbench hangs under Verilator in its back-to-back score
-  mode. It runs in the simulator only, and coverage does not use it.
 - The read-error tests compare `ERR_INFO.JOB` only in the random-mix tests;
   completion-write and descriptor-read errors, which halt the engine, are
   covered by directed tests and are not drawn at random.
@@ -241,3 +340,27 @@ There is no total for the whole engine yet (see the known issues);
 - After a failed attend, the next job's products wait in the output unit until
   the failed job's running sums have arrived and been dropped, so error
   recovery costs a few cycles more than a clean job boundary.
+- Posted descriptors keep the engine's unit clocks awake during a halt's
+  drain, which probably holds them one edge longer after a halt than the
+  specification's bound. This was found by reading the shared clock-enable
+  logic and has no test.
+
+Quantizer:
+
+- The quantizer has been through synthesis only. Layout, equivalence,
+  gate-level runs and a power figure have not been run for it.
+- One-page jobs back to back run at 603 cycles a page, because a job's
+  destination block-table read waits for its source block-table read on the
+  same ID. The specification sets no target for this rate.
+- The ring proofs run one unit at a time, each assuming at its ports what the
+  others show; the three units are not proved together. No proof shows
+  progress, only that nothing happens early, twice or out of order. The
+  buffer proof leaves out the data path, and the writer proofs run at 4 track
+  entries instead of 32.
+- Two deliberate test bugs, M13 and M29, survive because they are equivalent
+  in the block, and are waived with their reasons rather than proved.
+- `PERF_PAGES` counts every page whose nine bursts were answered OKAY,
+  including pages of a failed job whose bursts were already in flight, so
+  after a write error the count depends on timing.
+- How fast the unit clocks stop once a halt has drained is not timed by the
+  tests; only the idle period after it is checked.
