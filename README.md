@@ -209,7 +209,7 @@ R beat or B response, against a bound of three (`make kvq-power`).
 | Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,170), 100.0% of branches (1,146) |
 | Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 102 of 102 |
 
-Every engine unit is above 95% of its lines and branches; the lowest is the
+Every engine unit is at 95% or more of its lines and branches; the lowest is the
 multiply array's branches at 95.0%. Every quantizer unit is at 100% of both.
 Two default arms of the engine's state machines and three of the
 quantizer's are excluded, each with its reason in
