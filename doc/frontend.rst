@@ -19,12 +19,21 @@ where the specification leaves room.
      - Register state, descriptor fetch, descriptor buffer, job table,
        dispatch, completion records, halt, counters, error capture, clock
        enables
-   * - ``shr_frontend_apb``
-     - Register decode, read data and ``pslverr``
+   * - ``shr_ring_regs`` (common)
+     - Register decode, read data, ``pslverr`` and write strobes, with the
+       ``ID`` value as a parameter
+   * - ``shr_ring_regs_pkg`` (common)
+     - Register offsets, ring types, register view and write strobes
    * - ``shr_frontend_check``
      - Four-stage descriptor decode and validation pipeline
    * - ``shr_frontend_pkg``
-     - Register offsets, descriptor and job-record types, halt states
+     - ``ID`` value, descriptor and job-record types, halt states
+
+The register decode is the same module in both blocks, because the two
+register maps differ only in the ``ID`` value and in what the four counters at
+0x060 to 0x06C count. The counters reach it as an array in the register view,
+in address order (``PERF_PASS1``, ``PERF_PASS2``, ``PERF_READ_BEATS``,
+``PERF_JOBS``).
 
 The pieces that the quantizer's front end needs unchanged are common modules
 shared by both blocks: ``shr_apb_access`` (APB phases and registered

@@ -21,12 +21,21 @@ Structure
    * - ``shr_kvq_frontend``
      - Control and halt state, descriptor credit and buffer, job table,
        dispatch, completion records, error event selection, counters
-   * - ``shr_kvq_frontend_regs``
-     - Register decode, read data, access errors and write strobes
+   * - ``shr_ring_regs`` (common)
+     - Register decode, read data, access errors and write strobes, with the
+       ``ID`` value as a parameter
+   * - ``shr_ring_regs_pkg`` (common)
+     - Register offsets, ring types, register view and write strobes
    * - ``shr_kvq_frontend_check``
      - Two-stage descriptor decode and validation
    * - ``shr_kvq_frontend_pkg``
-     - Register offsets, descriptor, job-record and result types, halt states
+     - ``ID`` value, descriptor, job-record and result types, halt states
+
+The register decode is shared with the engine, because the two register maps
+differ only in the ``ID`` value and in what the four counters at 0x060 to
+0x06C count. The counters reach it as an array in the register view, in
+address order (``PERF_PAGES``, ``PERF_READ_BEATS``, ``PERF_WRITE_BEATS``,
+``PERF_JOBS``).
 
 Most of the register logic is shared with the engine's front end through
 common modules: ``shr_apb_access`` (APB phases and registered responses),

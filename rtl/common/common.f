@@ -10,6 +10,8 @@ rtl/common/shr_reset_sync.sv
 rtl/common/shr_delay_line.sv
 rtl/common/shr_fifo.sv
 rtl/common/shr_apb_access.sv
+rtl/common/shr_ring_regs_pkg.sv
+rtl/common/shr_ring_regs.sv
 rtl/common/shr_desc_ring.sv
 rtl/common/shr_comp_ring.sv
 rtl/common/shr_comp_record.sv

@@ -1,4 +1,3 @@
 rtl/frontend/shr_frontend_pkg.sv
-rtl/frontend/shr_frontend_apb.sv
 rtl/frontend/shr_frontend_check.sv
 rtl/frontend/shr_frontend.sv

@@ -139,8 +139,8 @@ module shr_frontend
   logic wake;
 
   // REGISTER VIEW
-  reg_view_t register_view;
-  reg_write_t register_written;
+  shr_ring_regs_pkg::reg_view_t register_view;
+  shr_ring_regs_pkg::reg_write_t register_written;
 
   assign busy = jobs_count != '0 || desc_inflight != '0 || check_count != '0 || held_count != '0;
 
@@ -163,21 +163,23 @@ module shr_frontend
     register_view.err = err_capture;
     register_view.fatal_completion = fatal_completion;
     register_view.fatal_index = fatal_index;
-    register_view.perf_pass1 = perf_pass1;
-    register_view.perf_pass2 = perf_pass2;
-    register_view.perf_read_beats = perf_read_beats;
-    register_view.perf_jobs = perf_jobs;
+    register_view.counter[0] = perf_pass1;
+    register_view.counter[1] = perf_pass2;
+    register_view.counter[2] = perf_read_beats;
+    register_view.counter[3] = perf_jobs;
   end
 
-  shr_frontend_apb u_apb (
+  shr_ring_regs #(
+      .ID_VALUE(ID_VALUE)
+  ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
       .apb_psel   (apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
       .apb_paddr  (apb_paddr),
-      .write_index(apb_pwdata[RING_W-1:0]),
       .apb_pstrb  (apb_pstrb),
+      .write_index(apb_pwdata[RING_W-1:0]),
       .apb_prdata (apb_prdata),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr),
@@ -212,7 +214,7 @@ module shr_frontend
   assign write_irq_status = register_written.irq_status;
   assign write_irq_enable = register_written.irq_enable;
   assign write_err_info = register_written.err_info;
-  assign clear_counters = write_ctrl && apb_pwdata[1];
+  assign clear_counters = write_ctrl && apb_pwdata[CTRL_CLEAR_COUNTERS];
 
   // CONTROL AND HALT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,12 +225,12 @@ module shr_frontend
       fatal_index <= '0;
     end else begin
       if (halt_done) ctrl_enable <= 1'b0;
-      else if (write_ctrl) ctrl_enable <= apb_pwdata[0];
+      else if (write_ctrl) ctrl_enable <= apb_pwdata[CTRL_ENABLE];
 
       unique case (halt_state)
         HALT_RUN: if (fatal_event) halt_state <= HALT_DRAIN;
         HALT_DRAIN: if (halt_done) halt_state <= HALT_STOPPED;
-        HALT_STOPPED: if (write_ctrl && apb_pwdata[0]) halt_state <= HALT_RUN;
+        HALT_STOPPED: if (write_ctrl && apb_pwdata[CTRL_ENABLE]) halt_state <= HALT_RUN;
         default: halt_state <= HALT_RUN;
       endcase
 

@@ -1,7 +1,6 @@
 -f rtl/common/common.f
 rtl/kvq/shr_kvq_pkg.sv
 rtl/kvq/shr_kvq_frontend_pkg.sv
-rtl/kvq/shr_kvq_frontend_regs.sv
 rtl/kvq/shr_kvq_frontend_check.sv
 rtl/kvq/shr_kvq_frontend.sv
 rtl/kvq/shr_kvq_reader_pkg.sv

@@ -145,8 +145,8 @@ module shr_kvq_frontend
   assign units_idle = reader_fe_idle && buffer_fe_idle && quant_fe_idle && writer_fe_idle;
 
   // REGISTER VIEW
-  reg_view_t  register_view;
-  reg_write_t register_written;
+  shr_ring_regs_pkg::reg_view_t  register_view;
+  shr_ring_regs_pkg::reg_write_t register_written;
 
   always_comb begin
     register_view.ctrl_enable = ctrl_enable;
@@ -164,17 +164,18 @@ module shr_kvq_frontend
     register_view.comp_tail = comp_tail;
     register_view.irq_status = irq_status;
     register_view.irq_enable = irq_enable;
-    register_view.err_valid = err_valid;
-    register_view.err = err_capture;
+    register_view.err = {err_valid, err_capture};
     register_view.fatal_completion = fatal_completion;
     register_view.fatal_index = fatal_index;
-    register_view.perf_pages = perf_pages;
-    register_view.perf_read_beats = perf_read_beats;
-    register_view.perf_write_beats = perf_write_beats;
-    register_view.perf_jobs = perf_jobs;
+    register_view.counter[0] = perf_pages;
+    register_view.counter[1] = perf_read_beats;
+    register_view.counter[2] = perf_write_beats;
+    register_view.counter[3] = perf_jobs;
   end
 
-  shr_kvq_frontend_regs u_regs (
+  shr_ring_regs #(
+      .ID_VALUE(ID_VALUE)
+  ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
       .apb_psel   (apb_psel),

@@ -1,5 +1,7 @@
 rtl/common/shr_pkg.sv
 rtl/common/shr_apb_access.sv
+rtl/common/shr_ring_regs_pkg.sv
+rtl/common/shr_ring_regs.sv
 rtl/common/shr_desc_ring.sv
 rtl/common/shr_comp_ring.sv
 rtl/common/shr_comp_record.sv
