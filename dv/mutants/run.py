@@ -11,7 +11,7 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-COPY = ["rtl", "dv", "tools", "lint", "syn", "Makefile"]
+COPY = ["rtl", "dv", "sw", "tools", "lint", "syn", "Makefile"]
 TIMEOUT_S = 900
 
 
