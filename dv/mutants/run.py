@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import csv
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -13,6 +14,9 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 COPY = ["rtl", "dv", "sw", "tools", "lint", "syn", "Makefile"]
 TIMEOUT_S = 900
+# A kill is a run-time error or fatal from the simulator (assertions and the cycle watchdog
+# among them) or a test's closing line with failures.
+VERDICT = re.compile(r"^(ERROR|FATAL): |^[\w.-]+: \d+ passed, [1-9]\d* failed$", re.M)
 
 
 # Per block: its table and the design read that every mutated copy must pass.
@@ -88,8 +92,15 @@ def run_row(row, work, block, equivalent_top=None):
                                 capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return "time-out"
-    (work / f"{row['id']}.log").write_text(result.stdout + result.stderr)
-    outcome = "killed" if result.returncode != 0 else "survived"
+    log = result.stdout + result.stderr
+    (work / f"{row['id']}.log").write_text(log)
+    if result.returncode == 0:
+        outcome = "survived"
+    elif VERDICT.search(log):
+        outcome = "killed"
+    else:
+        # A failing make with no failed check in its log is a build or tool error.
+        outcome = "no verdict"
     if outcome == "survived" and equivalent_top:
         proof = work / f"{row['id']}-eqy"
         if proof.exists():
