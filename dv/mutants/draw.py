@@ -11,7 +11,8 @@ import sys
 from operators import applicable
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-# Per block: units, the folder or file prefix of each unit, the table and the seed text.
+# Per block: units, the folder or file prefix of each unit, the table, the test of each unit,
+# the seed text, and the design read that every mutated copy must pass.
 BLOCKS = {
     "attn": {
         "units": ["frontend", "walker", "axi", "mul_array", "topk", "softmax", "output"],
@@ -19,6 +20,8 @@ BLOCKS = {
         "table": "mutants.csv",
         "test": lambda unit: f"test-{unit}",
         "seed": "shrike-attn mutant draw",
+        "files": "rtl/shr_attn.f",
+        "top": "shr_attn",
     },
     "kvq": {
         "units": ["frontend", "reader", "buffer", "quant", "writer"],
@@ -26,6 +29,8 @@ BLOCKS = {
         "table": "kvq_mutants.csv",
         "test": lambda unit: "test-kvq-quant" if unit == "quant" else "kvq-mutant-check",
         "seed": "shrike-kvq mutant draw",
+        "files": "rtl/kvq/shr_kvq.f",
+        "top": "shr_kvq",
     },
 }
 CONTROL = re.compile(

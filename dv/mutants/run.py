@@ -11,19 +11,14 @@ import shutil
 import subprocess
 import sys
 
+from draw import BLOCKS
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 COPY = ["rtl", "dv", "sw", "tools", "lint", "syn", "Makefile"]
 TIMEOUT_S = 900
 # A kill is a run-time error or fatal from the simulator (assertions and the cycle watchdog
 # among them) or a test's closing line with failures.
 VERDICT = re.compile(r"^(ERROR|FATAL): |^[\w.-]+: \d+ passed, [1-9]\d* failed$", re.M)
-
-
-# Per block: its table and the design read that every mutated copy must pass.
-BLOCKS = {
-    "attn": {"table": "mutants.csv", "files": "rtl/shr_attn.f", "top": "shr_attn"},
-    "kvq": {"table": "kvq_mutants.csv", "files": "rtl/kvq/shr_kvq.f", "top": "shr_kvq"},
-}
 
 
 def build_ok(tree, block):
