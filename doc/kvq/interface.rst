@@ -93,12 +93,14 @@ Read IDs:
      - Page data: half-slot s, burst b of the half has ID 8s + b. Every page
        read is an 8-beat burst
    * - 64
-     - Descriptors, one beat each
+     - Descriptors, one beat each, up to eight outstanding
    * - 65
-     - Block-table beats, bursts of one beat
+     - Block-table beats, bursts of one beat, up to eight outstanding (four
+       pairs, see Reads)
 
-A read ID is reused only after the last beat of its earlier burst has
-arrived, so at most 66 reads are outstanding. The block accepts R beats of
+A page read ID is reused only after the last beat of its earlier burst has
+arrived. Reads on IDs 64 and 65 return in issue order on their ID, so at most
+80 reads are outstanding. The block accepts R beats of
 different IDs in any order and interleaved. It reserves room for every beat
 before it issues the read, so ``rready`` never waits on the block's own
 consumers. ``rready`` and ``bready`` are low from reset until the unit clocks
@@ -157,7 +159,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - RO
      - [0] ``BUSY``: a job in flight or a descriptor fetched or being fetched.
        [1] ``HALTED``: fatal halt, cleared by writing ``ENABLE`` = 1.
-       [2] ``ASLEEP``: unit clocks stopped. [6:4] ``IN_FLIGHT``: jobs in flight
+       [2] ``ASLEEP``: unit clocks stopped. [7:4] ``IN_FLIGHT``: jobs in flight,
+       0 to 8
    * - 0x010
      - ``DESC_BASE_LO``
      - RW
@@ -224,7 +227,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x058
      - ``ERR_INFO``
      - RW
-     - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (tag of
+     - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [6:4] ``JOB`` (tag of
        the job that issued the failing read or write, undefined for a
        descriptor read), [11:8] ``SOURCE``: read class or write point (see
        Status codes). Any write clears the capture so that the next failure
@@ -237,7 +240,9 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x060
      - ``PERF_PAGES``
      - RO
-     - Pages whose nine write bursts were all answered OKAY
+     - Sum of ``PAGES`` over the completion records issued. A record's
+       ``PAGES`` is added in the cycle the record is issued to the write
+       channel, before its write response
    * - 0x064
      - ``PERF_READ_BEATS``
      - RO
@@ -266,11 +271,12 @@ Both rings are arrays of 64-byte entries at ``BASE + 64 × index``. The
 descriptor ring is empty when ``DESC_HEAD`` equals ``DESC_TAIL``. Software
 posts a descriptor by writing it to memory and then writing the new tail, and
 must leave one entry free, so at most ``DESC_SIZE`` − 1 descriptors are
-posted. The block holds up to four jobs in flight in its job table, each with
-a tag from 0 to 3, and prefetches up to two descriptors past them. Tags are
-given in turn: the first job taken into the job table after reset gets tag 0,
-the next tag 1, and so on modulo 4. A job that fails validation takes a tag
-like any other, and a descriptor discarded at a halt takes none.
+posted. The block holds up to eight jobs in flight in its job table, each with
+a tag from 0 to 7, and prefetches up to eight descriptors past them, counting
+descriptor reads still outstanding. Tags are given in turn: the first job
+taken into the job table after reset gets tag 0, the next tag 1, and so on
+modulo 8. A job that fails validation takes a tag like any other, and a
+descriptor discarded at a halt takes none.
 ``DESC_HEAD`` advances when a descriptor is taken into the job table, so an
 entry before ``DESC_HEAD`` can be reused.
 
@@ -278,7 +284,10 @@ The block writes completion records at ``COMP_TAIL`` in job order. It reserves
 a completion slot for every job when the job enters the job table and never
 holds more than ``COMP_SIZE`` − 1 unread records plus reserved slots,
 counting from ``COMP_HEAD``. When no slot is free, dispatch waits and nothing
-is overwritten. A job's tag is free again once its record has been answered.
+is overwritten. A job's tag is free again once its record has been issued
+on the write channel, so a later job can take the tag before the record's
+write response returns. ``IN_FLIGHT`` counts jobs from their entry into the
+job table until their record is issued.
 
 Descriptor
 ~~~~~~~~~~
@@ -456,20 +465,25 @@ Reads
 ~~~~~
 
 The block issues every page read of a job before any page read of a later
-job, and every block-table read of a job before any block-table read of a
-later job. Block-table reads of later jobs can go out before the page reads of
-earlier jobs are all issued, and descriptors can be read at any time. Within a
-job it reads:
+job. Block-table beats are read in pairs: the source table beat and the
+destination table beat of the same index, on two consecutive AR handshakes,
+source first, with no other read between them. At most four pairs are
+outstanding. A job's pairs go out in ascending beat order, and the first pair
+of a later job can go out before later pairs of an earlier job, so pairs of
+different jobs interleave. Descriptors can be read at any time. Within a job
+it reads:
 
-* the source and destination block tables, one beat at a time in ascending
-  beat order, each beat before the page reads of the pages it maps, and never
-  a beat past the one holding entry n − 1;
+* the source and destination block tables as pairs, each pair before the
+  page reads of the pages it maps, and never a beat past the one holding
+  entry n − 1;
 * for each page in ascending order, K and then V, each as eight 8-beat bursts
   in ascending address order. Every page is read whole, masked tokens
   included.
 
 The order of block-table reads against page reads is otherwise not specified.
-No byte of a page is read twice.
+No byte of a page is read twice. Once a job has failed, pairs of it that were
+already issued still return and are discarded, and no further pair of it is
+issued.
 
 Writes
 ~~~~~~
@@ -579,15 +593,20 @@ Fatal errors
 ~~~~~~~~~~~~
 
 A descriptor read error and a completion write error are fatal. The block
-stops fetching and dispatching, discards prefetched descriptors that were not
-taken into the job table, and sets ``DESC_HEAD`` to the first descriptor not
-taken. Jobs already in the job table run to completion and write their
-records. When none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
+stops fetching new descriptors. After a descriptor read error, every
+descriptor ahead of the failed one in ring order is taken into the job table
+as usual (its beat has already returned OKAY, since beats on ID 64 return in
+order), and the beats of the failed descriptor and of every later one are
+discarded, so ``DESC_HEAD`` ends at the failed descriptor. After a completion
+write error, prefetched descriptors that were not yet taken into the job
+table are discarded, and ``DESC_HEAD`` is the first descriptor not taken.
+Jobs in the job table run to completion and write their records. When none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
 completion slot. A failed completion slot is counted in ``COMP_TAIL`` like a
 written one, but raises neither ``DONE`` nor ``ERROR``. ``FATAL_INFO`` keeps
-the first failure of a halt, and the halt completes only when no descriptor
-read is outstanding either. Software clears ``FATAL`` and writes ``ENABLE`` =
+the first failure of a halt, and the halt completes only when every record
+has been answered and no descriptor read is outstanding either, so no beat of
+an earlier fetch can arrive after software re-enables the block. Software clears ``FATAL`` and writes ``ENABLE`` =
 1, and fetching resumes at ``DESC_HEAD``. A write of ``ENABLE`` = 1 while a
 halt drains sets the bit but does not restart fetching, and the end of the
 drain clears it.
@@ -616,6 +635,18 @@ Where requests meet
    * - A destination frame that overlaps a descriptor, block table or
        completion slot in use
      - Undefined contents of the overlapped bytes. Software must not do this
+   * - Descriptor read error with later descriptor reads outstanding
+     - Descriptors ahead of the failed one run. The failed one and every
+       later one are discarded as their beats return, then read again after
+       software clears the halt and re-enables, so every posted descriptor
+       completes exactly once
+   * - A job ends while later jobs wait for a tag
+     - The waiting job takes the freed tag in a later cycle, while the
+       ended job's record may still wait for its write response. The record's
+       ``DONE`` and ``ERROR`` causes follow its response
+   * - A block-table error or address fault with pairs of the job in flight
+     - Those pairs return and are discarded. No later job takes their beats,
+       whatever tag it has
    * - Cause set against a write-one-to-clear
      - The cause stays set
    * - New failure against a write of ``ERR_INFO``

@@ -43,7 +43,7 @@ module shr_ring_regs
         read_data[0]   = view.busy;
         read_data[1]   = view.halted;
         read_data[2]   = view.asleep;
-        read_data[6:4] = view.in_flight;
+        read_data[7:4] = view.in_flight;
       end
       REG_DESC_BASE_LO: begin
         read_data[31:RING_BASE_LSB] = view.desc_base[31:RING_BASE_LSB];
@@ -101,7 +101,7 @@ module shr_ring_regs
         read_data[0] = view.err.valid;
         read_data[1] = view.err.write;
         read_data[3:2] = view.err.resp;
-        read_data[5:4] = view.err.job;
+        read_data[6:4] = view.err.job;
         read_data[11:8] = view.err.source;
         offset_writable = 1'b1;
       end

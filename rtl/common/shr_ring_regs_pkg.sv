@@ -5,7 +5,8 @@ package shr_ring_regs_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned ADDR_W = 40;  // AXI address of both blocks
-  localparam int unsigned JOB_W = 2;
+  localparam int unsigned JOB_W = 3;  // widest job tag of the blocks
+  localparam int unsigned IN_FLIGHT_W = 4;
 
   // REGISTER OFFSETS
   typedef logic [APB_ADDR_W-1:0] reg_offset_t;
@@ -75,7 +76,7 @@ package shr_ring_regs_pkg;
     logic busy;
     logic halted;
     logic asleep;
-    logic [2:0] in_flight;
+    logic [IN_FLIGHT_W-1:0] in_flight;
     ring_base_t desc_base;
     ring_index_t desc_size;
     ring_index_t desc_head;

@@ -149,7 +149,7 @@ module shr_frontend
     register_view.busy = busy;
     register_view.halted = halt_state == HALT_STOPPED;
     register_view.asleep = !awake;
-    register_view.in_flight = jobs_count;
+    register_view.in_flight = shr_ring_regs_pkg::IN_FLIGHT_W'(jobs_count);
     register_view.desc_base = desc_base;
     register_view.desc_size = desc_size;
     register_view.desc_head = desc_head;
@@ -160,7 +160,14 @@ module shr_frontend
     register_view.comp_tail = comp_tail;
     register_view.irq_status = irq_status;
     register_view.irq_enable = irq_enable;
-    register_view.err = err_capture;
+    register_view.err = '{
+        valid: err_capture.valid,
+        write: err_capture.write,
+        resp: err_capture.resp,
+        job: shr_ring_regs_pkg::JOB_W'(err_capture.job),
+        source: err_capture.source,
+        addr: err_capture.addr
+    };
     register_view.fatal_completion = fatal_completion;
     register_view.fatal_index = fatal_index;
     register_view.counter[0] = perf_pass1;

@@ -153,7 +153,7 @@ module shr_kvq_frontend
     register_view.busy = busy;
     register_view.halted = halt_state == HALT_STOPPED;
     register_view.asleep = !awake;
-    register_view.in_flight = jobs_count;
+    register_view.in_flight = shr_ring_regs_pkg::IN_FLIGHT_W'(jobs_count);
     register_view.desc_base = desc_base;
     register_view.desc_size = desc_size;
     register_view.desc_head = desc_head;

@@ -21,7 +21,7 @@ package shr_kvq_frontend_pkg;
   // Descriptors past the job table, counting reads under way.
   localparam int unsigned DESC_BUFFER = 2;
   localparam int unsigned DESC_COUNT_W = 2;
-  localparam int unsigned JOB_COUNT_W = 3;  // 0 to JOBS
+  localparam int unsigned JOB_COUNT_W = 4;  // 0 to JOBS
 
   // ALIGNMENT
   localparam int unsigned TABLE_ALIGN_W = 6;

@@ -22,8 +22,8 @@ package shr_kvq_pkg;
   localparam resp_t RESP_DECERR = 2'b11;
 
   // JOBS AND PAGES
-  localparam int unsigned JOBS = 4;  // jobs in flight
-  localparam int unsigned JOB_W = 2;
+  localparam int unsigned JOBS = 8;  // jobs in flight
+  localparam int unsigned JOB_W = 3;
   localparam int unsigned PAGES_W = 16;  // page counts 1 to 65,535
   localparam int unsigned TOKENS = 16;  // tokens per page
   localparam int unsigned TOKENS_W = 5;  // valid token counts 1 to 16
@@ -198,6 +198,15 @@ package shr_kvq_pkg;
   } job_done_t;
 
   // COMPLETION RECORD WRITE
+  // The job's tag is free once the record is issued, so what the record's
+  // write response must still raise travels with the record through the writer
+  // (comp_tag_t, returned with the response).
+  typedef struct packed {
+    job_t job;  // for the error capture of a failed record write
+    logic irq;  // raise DONE on an OKAY response
+    logic failed;  // raise ERROR on an OKAY response
+  } comp_tag_t;
+
   typedef struct packed {
     addr_t addr;
     data_t data;
