@@ -180,6 +180,21 @@ Storage and control cells
    * - ``shr_reset_sync``
      - 2
      - Two flops, asserted asynchronously and released on the clock
+   * - ``shr_halt_control``
+     - 1
+     - ``CTRL.ENABLE``, the fatal halt states (run, drain, stopped) and
+       ``FATAL_INFO`` of a front end. The first descriptor or record error in
+       the run state starts the drain, a record error naming the slot. The
+       halt is done when the front end's ``drained`` input is high in the
+       drain state, and an ``ENABLE`` write leaves the stopped state. Both
+       front ends use it, each with its own drain condition
+   * - ``shr_job_pointers``
+     - 1
+     - Take, dispatch, record and answer pointers of a job table with
+       ``JOBS`` tags, and the counts of tags held, jobs not dispatched, jobs
+       without a record and records not answered. With ``FREE_AT_ISSUE`` a
+       tag is free when its record is issued (the quantizer), otherwise when
+       its record is answered (the engine)
 
 The macro models in ``rtl/macros`` are for simulation only. Their memory
 starts unknown, a read loads ``rd_out`` one cycle later, and a write leaves

@@ -17,8 +17,12 @@ where the specification leaves room.
      - Contents
    * - ``shr_frontend``
      - Register state, descriptor fetch, descriptor buffer, job table,
-       dispatch, completion records, halt, counters, error capture, clock
-       enables
+       dispatch, completion records, counters, error capture, clock enables
+   * - ``shr_halt_control`` (common)
+     - ``CTRL.ENABLE``, halt states and ``FATAL_INFO``
+   * - ``shr_job_pointers`` (common)
+     - Take, dispatch, record and answer pointers and their counts, with a
+       tag held until its record is answered
    * - ``shr_ring_regs`` (common)
      - Register decode, read data, ``pslverr`` and write strobes, with the
        ``ID`` value as a parameter
@@ -95,7 +99,9 @@ fetched complete after ``ENABLE`` is cleared. The take loads
 selected count), advances ``DESC_HEAD`` and reserves a completion slot.
 
 Tags are handed out 0, 1, 2, 3 in order by four pointers that chase each
-other: take, dispatch, record write and retirement. The dispatch pointer
+other: take, dispatch, record write and retirement. They and their counts
+live in ``shr_job_pointers``, shared with the quantizer, which frees a tag at
+the record's issue where the engine frees it at the record's B. The dispatch pointer
 offers valid jobs to the walker in order and steps over invalid ones without
 a handshake. An invalid job is marked done when it is taken and carries its
 validation status. A valid job is marked done by ``walker_fe_done`` or
@@ -154,7 +160,9 @@ never left standing under a stopped clock.
 Fatal halt
 ----------
 
-The halt is a three-state machine.
+The halt is a three-state machine in ``shr_halt_control``, shared with the
+quantizer. The engine's drain waits for an empty job table and no descriptor
+read outstanding.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +204,8 @@ Clock enables
 
 All six enables are one registered signal, high in the cycle after any of:
 
-* ``ENABLE`` set with ``DESC_HEAD`` different from ``DESC_TAIL``
+* ``ENABLE`` set with no halt under way and ``DESC_HEAD`` different from
+  ``DESC_TAIL``
 * a descriptor read pending, under way, in the check pipeline or held
 * a job in the table
 * ``axi_fe_busy``
@@ -205,7 +214,10 @@ A read is issued only when the enables have been high for the two cycles
 before the request appears, so the AXI engine is clocked when it sees it. A
 doorbell that lands while the previous record is being written keeps the
 enables up because the job stays in the table until its B response and the
-posted descriptor holds them after that. ``STATUS.ASLEEP`` reads 1 when all
+posted descriptor holds them after that. Posted descriptors are left out
+during a halt, because ``ENABLE`` stays set until the edge after the drain
+ends and would otherwise hold the enables one edge past the bound after the
+last R beat or B response. ``STATUS.ASLEEP`` reads 1 when all
 enables are low.
 
 The enables are the one unit output that does not come straight from a flop.

@@ -25,30 +25,64 @@ module shr_frontend_jobs_formal
 
   localparam int unsigned INDEX_BITS = JOB_W + 2;
 
-  typedef enum logic [1:0] {
-    ENTRY_FREE,
-    ENTRY_TAKEN,
-    ENTRY_ISSUED
-  } entry_e;
-
 `ifdef FORMAL
   // RESET IN THE FIRST CYCLE ONLY
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
   always_comb assume (rst_n == started);
 
-  // ENTRY MODEL
-  // Every take is numbered, and records must be issued and answered in that order.
-  entry_e [JOBS-1:0] entry_state;
-  logic [JOBS-1:0] entry_runs;
+  // JOB MODEL
+  // A tag is held until its record is answered. A job that failed validation is done at its
+  // take.
+  logic [JOBS-1:0] entry_taken;
   logic [JOBS-1:0] entry_done;
   logic [JOBS-1:0][INDEX_BITS-1:0] entry_index;
+  logic [JOBS-1:0][2:0] entry_offset;
   logic [INDEX_BITS-1:0] take_count;
   logic [INDEX_BITS-1:0] issue_count;
   logic [INDEX_BITS-1:0] answer_count;
+  logic [INDEX_BITS-1:0] held_base;
+  logic [JOBS-1:0] done_set;
+
+  always_comb begin
+    done_set = '0;
+    if (walker_done_valid) done_set[walker_done.job] = 1'b1;
+    if (output_done_valid) done_set[output_done.job] = 1'b1;
+  end
+
+  shr_jobs_formal_model #(
+      .JOBS         (JOBS),
+      .TAG_W        (JOB_W),
+      .COUNT_W      (3),
+      .FREE_AT_ISSUE(1'b0)
+  ) u_model (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .started       (started),
+      .take          (take),
+      .job_alloc     (job_alloc),
+      .take_done     (!take_runs),
+      .done_set      (done_set),
+      .record_issue  (record_issue),
+      .job_write     (job_write),
+      .answer        (b_valid),
+      .job_retire    (job_retire),
+      .jobs_count    (jobs_count),
+      .jobs_unwritten(jobs_unwritten),
+      .job_done      (job_done),
+      .entry_taken   (entry_taken),
+      .entry_done    (entry_done),
+      .entry_index   (entry_index),
+      .entry_offset  (entry_offset),
+      .take_count    (take_count),
+      .issue_count   (issue_count),
+      .answer_count  (answer_count),
+      .held_base     (held_base)
+  );
+
+  logic [JOBS-1:0] entry_runs;
   logic [2:0] writes_unanswered;
   logic wr_take;
-  job_t answer_job;
 
   assign wr_take = wr_valid && wr_ready;
 
@@ -57,11 +91,11 @@ module shr_frontend_jobs_formal
   // and a B answers a record beat already sent.
   always_comb begin
     if (walker_done_valid) begin
-      assume (entry_state[walker_done.job] == ENTRY_TAKEN && entry_runs[walker_done.job]);
+      assume (entry_taken[walker_done.job] && entry_runs[walker_done.job]);
       assume (!entry_done[walker_done.job]);
     end
     if (output_done_valid) begin
-      assume (entry_state[output_done.job] == ENTRY_TAKEN && entry_runs[output_done.job]);
+      assume (entry_taken[output_done.job] && entry_runs[output_done.job]);
       assume (!entry_done[output_done.job]);
     end
     if (walker_done_valid && output_done_valid) assume (walker_done.job != output_done.job);
@@ -70,94 +104,22 @@ module shr_frontend_jobs_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_state <= {JOBS{ENTRY_FREE}};
-      entry_done <= '0;
-      take_count <= '0;
-      issue_count <= '0;
-      answer_count <= '0;
       writes_unanswered <= '0;
     end else begin
       writes_unanswered <= writes_unanswered + 3'(wr_take) - 3'(b_valid);
-      if (take) begin
-        entry_state[job_alloc] <= ENTRY_TAKEN;
-        entry_runs[job_alloc] <= take_runs;
-        entry_done[job_alloc] <= !take_runs;
-        entry_index[job_alloc] <= take_count;
-        take_count <= take_count + 1'b1;
-      end
-      if (walker_done_valid) entry_done[walker_done.job] <= 1'b1;
-      if (output_done_valid) entry_done[output_done.job] <= 1'b1;
-      if (record_issue) begin
-        entry_state[job_write] <= ENTRY_ISSUED;
-        issue_count <= issue_count + 1'b1;
-      end
-      if (b_valid) begin
-        entry_state[answer_job] <= ENTRY_FREE;
-        answer_count <= answer_count + 1'b1;
-      end
-    end
-  end
-
-  // The oldest issued record is answered first.
-  always_comb begin
-    answer_job = '0;
-    for (int entry = 0; entry < JOBS; entry++) begin
-      if (entry_state[entry] == ENTRY_ISSUED && entry_index[entry] == answer_count) begin
-        answer_job = job_t'(entry);
-      end
-    end
-  end
-
-  // Position of each tag behind the retirement pointer
-  logic [JOBS-1:0][2:0] entry_offset;
-  always_comb begin
-    for (int entry = 0; entry < JOBS; entry++) begin
-      entry_offset[entry] = {1'b0, job_t'(job_t'(entry) - job_retire)};
+      if (take) entry_runs[job_alloc] <= take_runs;
     end
   end
 
   // PROPERTIES
   always_comb begin
     if (started) begin
-      // no entry is taken again before its record is answered
-      if (take) assert (entry_state[job_alloc] == ENTRY_FREE);
-
-      // records are issued in take order, each once, only for finished jobs
-      if (record_issue) begin
-        assert (entry_state[job_write] == ENTRY_TAKEN);
-        assert (entry_done[job_write]);
-        assert (entry_index[job_write] == issue_count);
-      end
-
-      // the pointers and counts of the table agree with the model
-      assert (job_alloc == take_count[JOB_W-1:0]);
-      assert (job_write == issue_count[JOB_W-1:0]);
-      assert (job_retire == answer_count[JOB_W-1:0]);
-      assert (jobs_count == 3'(take_count - answer_count));
-      assert (jobs_unwritten == 3'(take_count - issue_count));
-      assert (jobs_count <= 3'(JOBS));
-      assert (INDEX_BITS'(take_count - answer_count) <= INDEX_BITS'(JOBS));
-      assert (INDEX_BITS'(issue_count - answer_count) <= INDEX_BITS'(take_count - answer_count));
+      // one record beat in flight per record issued and not answered
       assert (writes_unanswered <= 3'(JOBS));
       assert (writes_unanswered + 3'(wr_valid) == 3'(issue_count - answer_count));
       for (int entry = 0; entry < JOBS; entry++) begin
-        if (entry_offset[entry] < 3'(issue_count - answer_count)) begin
-          assert (entry_state[entry] == ENTRY_ISSUED);
-        end else if (entry_offset[entry] < jobs_count) begin
-          assert (entry_state[entry] == ENTRY_TAKEN);
-        end else begin
-          assert (entry_state[entry] == ENTRY_FREE);
-        end
-        if (entry_offset[entry] < jobs_count) begin
-          assert (entry_index[entry] == answer_count + INDEX_BITS'(entry_offset[entry]));
-          assert (job_runs[entry] == entry_runs[entry]);
-          assert (job_done[entry] == entry_done[entry]);
-        end
+        if (entry_offset[entry] < jobs_count) assert (job_runs[entry] == entry_runs[entry]);
       end
-
-      // a B response retires the oldest issued record
-      if (b_valid) assert (entry_state[answer_job] == ENTRY_ISSUED);
-
     end
   end
 `endif

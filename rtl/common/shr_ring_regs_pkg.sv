@@ -55,6 +55,13 @@ package shr_ring_regs_pkg;
   localparam int unsigned RING_MIN_ENTRIES = 2;
   typedef logic [ADDR_W-1:RING_BASE_LSB] ring_base_t;
 
+  // HALT STATES
+  typedef enum logic [1:0] {
+    HALT_RUN     = 2'd0,
+    HALT_DRAIN   = 2'd1,
+    HALT_STOPPED = 2'd2
+  } halt_state_e;
+
   // COUNTERS
   localparam int unsigned COUNTERS = 4;
   localparam int unsigned COUNTER_W = 32;

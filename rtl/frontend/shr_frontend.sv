@@ -224,35 +224,31 @@ module shr_frontend
   assign clear_counters = write_ctrl && apb_pwdata[CTRL_CLEAR_COUNTERS];
 
   // CONTROL AND HALT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_enable <= 1'b0;
-      halt_state <= HALT_RUN;
-      fatal_completion <= 1'b0;
-      fatal_index <= '0;
-    end else begin
-      if (halt_done) ctrl_enable <= 1'b0;
-      else if (write_ctrl) ctrl_enable <= apb_pwdata[CTRL_ENABLE];
+  logic halt_drained;
 
-      unique case (halt_state)
-        HALT_RUN: if (fatal_event) halt_state <= HALT_DRAIN;
-        HALT_DRAIN: if (halt_done) halt_state <= HALT_STOPPED;
-        HALT_STOPPED: if (write_ctrl && apb_pwdata[CTRL_ENABLE]) halt_state <= HALT_RUN;
-        default: halt_state <= HALT_RUN;
-      endcase
+  assign desc_fatal   = beat_take && axi_fe_beat.error;
+  assign comp_fatal   = record_b && axi_fe_b_resp != RESP_OKAY;
+  assign halt_drained = jobs_count == '0 && desc_inflight == '0;
 
-      if (fatal_event && halt_state == HALT_RUN) begin
-        fatal_completion <= comp_fatal;
-        fatal_index <= comp_fatal ? comp_tail : desc_arrive;
-      end
-    end
-  end
-
-  // A completion error takes precedence when both fatal causes meet.
-  assign desc_fatal  = beat_take && axi_fe_beat.error && halt_state == HALT_RUN;
-  assign comp_fatal  = record_b && axi_fe_b_resp != RESP_OKAY;
-  assign fatal_event = (desc_fatal || comp_fatal) && halt_state == HALT_RUN;
-  assign halt_done   = halt_state == HALT_DRAIN && jobs_count == '0 && desc_inflight == '0;
+  shr_halt_control #(
+      .INDEX_W(RING_W)
+  ) u_halt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_ctrl      (write_ctrl),
+      .write_enable    (apb_pwdata[CTRL_ENABLE]),
+      .desc_error      (desc_fatal),
+      .comp_error      (comp_fatal),
+      .drained         (halt_drained),
+      .desc_index      (desc_arrive),
+      .comp_index      (comp_tail),
+      .ctrl_enable     (ctrl_enable),
+      .halt_state      (halt_state),
+      .fatal_event     (fatal_event),
+      .halt_done       (halt_done),
+      .fatal_completion(fatal_completion),
+      .fatal_index     (fatal_index)
+  );
 
   // RINGS
   shr_desc_ring #(
@@ -502,32 +498,45 @@ module shr_frontend
       (!fe_axi_wr_valid || axi_fe_wr_ready);
   assign record_b = axi_fe_b_valid;
 
+  // The engine holds a tag until its record is answered, so no record is
+  // counted apart from the tags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [JOB_COUNT_W-1:0] records_unanswered;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  shr_job_pointers #(
+      .JOBS         (JOBS),
+      .TAG_W        ($bits(job_t)),
+      .COUNT_W      (JOB_COUNT_W),
+      .FREE_AT_ISSUE(1'b0)
+  ) u_pointers (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .take              (take),
+      .dispatch          (dispatch_consider),
+      .issue             (record_issue),
+      .answer            (record_b),
+      .job_alloc         (job_alloc),
+      .job_dispatch      (job_dispatch),
+      .job_write         (job_write),
+      .job_retire        (job_retire),
+      .jobs_count        (jobs_count),
+      .jobs_undispatched (jobs_undispatched),
+      .jobs_unwritten    (jobs_unwritten),
+      .records_unanswered(records_unanswered)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jobs_count <= '0;
-      jobs_undispatched <= '0;
-      jobs_unwritten <= '0;
-      job_alloc <= '0;
-      job_dispatch <= '0;
-      job_write <= '0;
-      job_retire <= '0;
       job_runs <= '0;
       job_done <= '0;
     end else begin
-      jobs_count <= jobs_count + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_b);
-      jobs_undispatched <= jobs_undispatched + JOB_COUNT_W'(take) - JOB_COUNT_W'(dispatch_consider);
-      jobs_unwritten <= jobs_unwritten + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_issue);
-
       if (take) begin
-        job_alloc <= job_alloc + 1'b1;
         job_runs[job_alloc] <= take_desc.status == STATUS_OK;
         job_done[job_alloc] <= take_desc.status != STATUS_OK;
       end
       if (done_walker) job_done[walker_fe_done.job] <= 1'b1;
       if (done_output) job_done[output_fe_done.job] <= 1'b1;
-      if (dispatch_consider) job_dispatch <= job_dispatch + 1'b1;
-      if (record_issue) job_write <= job_write + 1'b1;
-      if (record_b) job_retire <= job_retire + 1'b1;
     end
   end
 
@@ -591,8 +600,13 @@ module shr_frontend
 
   // CLOCK ENABLES
   // The AXI engine keeps busy high for every read, W beat and B it holds, and
-  // the request flop and the job count cover the rest.
-  assign wake = (ctrl_enable && desc_head != desc_tail) || fe_axi_rd_valid || busy || axi_fe_busy;
+  // the request flop and the job count cover the rest. Posted descriptors wake
+  // the units only while they can be fetched, because ENABLE stays set until
+  // the cycle after a halt drains and would hold the clocks one edge too long.
+  logic desc_posted;
+
+  assign desc_posted = ctrl_enable && halt_state == HALT_RUN && desc_head != desc_tail;
+  assign wake = desc_posted || fe_axi_rd_valid || busy || axi_fe_busy;
 
   shr_clock_enable #(
       .UNITS(GATED_UNITS)

@@ -71,10 +71,8 @@ package shr_frontend_pkg;
   } job_record_t;
 
   // HALT STATES
-  typedef enum logic [1:0] {
-    HALT_RUN     = 2'd0,
-    HALT_DRAIN   = 2'd1,
-    HALT_STOPPED = 2'd2
-  } halt_state_e;
+  typedef shr_ring_regs_pkg::halt_state_e halt_state_e;
+  localparam halt_state_e HALT_RUN = shr_ring_regs_pkg::HALT_RUN;
+  localparam halt_state_e HALT_STOPPED = shr_ring_regs_pkg::HALT_STOPPED;
 
 endpackage

@@ -8,6 +8,8 @@ rtl/common/shr_comp_record.sv
 rtl/common/shr_irq_regs.sv
 rtl/common/shr_err_capture.sv
 rtl/common/shr_clock_enable.sv
+rtl/common/shr_halt_control.sv
+rtl/common/shr_job_pointers.sv
 -f rtl/frontend/frontend.f
 dv/checkers/shr_frontend_checker.sv
 dv/unit/frontend/tb_frontend.sv
