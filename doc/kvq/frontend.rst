@@ -19,8 +19,12 @@ Structure
    * - Module
      - Contains
    * - ``shr_kvq_frontend``
-     - Control and halt state, descriptor credit and buffer, job table,
-       dispatch, completion records, error event selection, counters
+     - Descriptor credit and buffer, job table, dispatch, completion records,
+       error event selection, counters
+   * - ``shr_halt_control`` (common)
+     - ``CTRL.ENABLE``, halt states and ``FATAL_INFO``
+   * - ``shr_job_pointers`` (common)
+     - Take, dispatch, record and answer pointers and their counts
    * - ``shr_ring_regs`` (common)
      - Register decode, read data, access errors and write strobes, with the
        ``ID`` value as a parameter
@@ -42,7 +46,9 @@ common modules: ``shr_apb_access`` (APB phases and registered responses),
 ``shr_desc_ring`` (descriptor ring registers and the fetch and arrival
 pointers), ``shr_comp_ring`` (completion ring registers, slot reservation and
 the record pointer), ``shr_comp_record`` (record layout), ``shr_irq_regs``,
-``shr_err_capture`` and ``shr_clock_enable``.
+``shr_err_capture``, ``shr_clock_enable``, ``shr_halt_control`` and
+``shr_job_pointers``. The engine's front end uses the last two with its tags
+held to the record's answer and its own drain condition.
 
 APB port
 --------
@@ -65,21 +71,23 @@ A fetch pointer runs ahead of ``DESC_HEAD``. A descriptor read
 (``fe_reader_desc_valid``, address ``DESC_BASE + 64 × index``) is requested
 when ``ENABLE`` is set, no halt is under way, the fetch pointer differs from
 ``DESC_TAIL``, the unit clocks have run for two cycles, and the credit has
-room. The credit (``desc_used``) counts every descriptor from its request until
-it is taken or dropped, against two entries, so a beat always has room and
-the page buffer's ``buffer_fe_desc_valid`` needs no ready.
+room. Up to eight reads can be outstanding on ID 64, one a cycle. The credit
+(``desc_used``) counts every descriptor from its request until it is taken or
+dropped, against eight entries (``DESC_BUFFER``), so every read has a buffer
+entry reserved before it issues, a beat always has room and the page buffer's
+``buffer_fe_desc_valid`` needs no ready.
 
 Each beat goes through two stages. The first registers the fields. The second
 evaluates the six rules in the specified order, with both table ends formed as
 41-bit sums so that an end at exactly 2^40 passes, and pushes the descriptor
-with its ring index and status into a two-entry buffer.
+with its ring index and status into an eight-entry buffer.
 
 Job table and dispatch
 ----------------------
 
 The descriptor at the head of the buffer is taken into the job table when
-fewer than four jobs are held, a completion slot is free and no halt is under
-way. The take gives the next tag in turn, stores the job for dispatch and the
+fewer than eight tags are held, a completion slot is free, and either no halt
+is under way or a descriptor error halt is draining (see below). The take gives the next tag in turn, stores the job for dispatch and the
 record fields (opcode, ``IRQ`` flag, cookie, ring index), advances
 ``DESC_HEAD`` and reserves a completion slot. ``CTRL.ENABLE`` gates the fetch
 only, so descriptors already fetched are taken after ``ENABLE`` is cleared.
@@ -92,9 +100,15 @@ the writer's ``writer_fe_done`` report. Its record then takes the status,
 validation, which keeps its own status with zero pages.
 
 The record of the oldest done job is issued to the writer as one
-``completion_t``. Several records can wait for their B responses. The B
-response advances ``COMP_TAIL``, frees the tag, sets the interrupt causes and
-counts ``PERF_JOBS`` when it is OKAY.
+``completion_t`` and its tag is free from the next cycle. ``IN_FLIGHT`` counts
+the tags held. The record carries a ``comp_tag_t`` (tag, ``IRQ`` flag and a
+failed flag for a status other than OK), which the writer returns with the
+record's B on ``writer_fe_comp_b_tag``. Up to five records can be issued and
+not answered (the record register, the writer's holding register and three
+with B outstanding). The B response advances ``COMP_TAIL`` and, when it is
+OKAY, sets ``DONE`` and ``ERROR`` from the returned flags and counts
+``PERF_JOBS``, so a reused tag does not change the outcome of an earlier
+record.
 
 Completion slots are reserved with a flop that holds the slot past the next
 reservation, so the ring wrap is not on the take path. A take is allowed while
@@ -104,8 +118,8 @@ records unread or reserved.
 Interrupt, errors and counters
 ------------------------------
 
-``DONE`` and ``ERROR`` set on a record's OKAY response, and ``FATAL`` when a
-halt completes. ``irq`` is registered from the next values of
+``DONE`` and ``ERROR`` set on a record's OKAY response from the flags returned
+with it, and ``FATAL`` when a halt completes. ``irq`` is registered from the next values of
 ``IRQ_STATUS`` and ``IRQ_ENABLE``, so it follows them in the same cycle.
 
 The capture register takes one error event a cycle. A failing descriptor beat
@@ -113,12 +127,12 @@ is registered with its ring index and its address is formed a cycle later.
 When events meet in one cycle the descriptor read wins, then the reader, the
 page buffer and the writer, and the others are dropped as later failures
 would be. ``ERR_INFO.JOB`` reads 0 for a descriptor read. The writer's event
-for a record carries no tag, and comes with the record's B response, so the
-front end gives it the tag of the job retired in that cycle.
+for a failed record write carries the record's returned tag.
 
-``PERF_PAGES``, ``PERF_READ_BEATS`` and ``PERF_WRITE_BEATS`` count the pulses
-of ``writer_fe_page_done``, ``buffer_fe_read_beat`` and
-``writer_fe_write_beat``. A clear wins over a count in the same cycle.
+``PERF_PAGES`` adds the record's ``PAGES`` when the record is issued.
+``PERF_READ_BEATS`` and ``PERF_WRITE_BEATS`` count the pulses of
+``buffer_fe_read_beat`` and ``writer_fe_write_beat``. A clear wins over a
+count in the same cycle.
 
 Fatal halt
 ----------
@@ -131,19 +145,29 @@ Fatal halt
      - Behaviour
    * - ``RUN``
      - A descriptor beat answered SLVERR or DECERR, or a record's B response
-       other than OKAY, records ``FATAL_INFO`` and moves to ``DRAIN``. The
-       check stages and the descriptor buffer are flushed in the same cycle
+       other than OKAY, records ``FATAL_INFO`` and moves to ``DRAIN``. A record
+       error flushes the check stages and the descriptor buffer in the same
+       cycle. A descriptor error keeps them, because they hold only
+       descriptors ahead of the failed one
    * - ``DRAIN``
-     - No fetch and no take. Jobs in the table are dispatched, finish and
-       write their records. Descriptor beats still outstanding are dropped.
-       With the table empty and no descriptor read outstanding, ``ENABLE``
-       clears, ``FATAL`` sets and the fetch pointer returns to ``DESC_HEAD``
+     - No fetch. After a descriptor error the descriptors in the check stages
+       and the buffer are still taken, so ``DESC_HEAD`` ends at the failed
+       descriptor. A record error in the drain flushes them and stops the
+       take. Jobs in the table are dispatched, finish and write their records.
+       The failed beat and every later descriptor beat are dropped. When no
+       tag is held, every record issued is answered and the credit is zero
+       (no read outstanding, nothing in the check stages or the buffer),
+       ``ENABLE`` clears, ``FATAL`` sets and the fetch pointer returns to
+       ``DESC_HEAD``
    * - ``STOPPED``
      - ``STATUS.HALTED`` reads 1. A write of ``ENABLE`` = 1 returns to ``RUN``
 
 A completion error takes the failing slot, ``COMP_TAIL`` before it advances,
 and wins over a descriptor error in the same cycle. Later failures of the same
-halt leave ``FATAL_INFO`` alone.
+halt leave ``FATAL_INFO`` alone. Because the halt waits for every ID 64 read,
+a write of ``ENABLE`` = 1 before the last beat returns is absorbed by the
+drain, and a re-enable after it starts from an empty credit, so no stale beat
+meets a new read.
 
 Unit clocks
 -----------
@@ -154,7 +178,7 @@ The four enables are one registered signal, high in the cycle after any of:
   ``DESC_TAIL``
 * a descriptor request pending, a read under way, or a descriptor in the check
   stages or the buffer
-* a job in the table
+* a tag held or a record not yet answered
 * any of the four unit idle flags low
 
 The enables rise one edge after a doorbell or ``ENABLE`` write, so the unit
@@ -171,12 +195,10 @@ Timing
 
 ``make synth-kvq-unit-frontend`` synthesizes the front end alone at the slow
 corner with the engine's constraints in unit mode. It meets 2,500 ps with
-634 ps of slack on the netlist and 272 ps in the layout estimate, where the
-worst figure is the output budget of the unit enables. The worst path between
-registers runs from the fetch pointer through the descriptor address adder
-into the request register. The take is not near it, because the completion
-slot test compares two flops. In the whole block (``make synth-kvq``) the
-front end's worst path has 508 ps of slack.
+299 ps of slack on the netlist and 36 ps in the layout estimate. The worst
+path between registers runs from the record pointer through the job result
+mux into the ``PERF_PAGES`` adder, because the record's ``PAGES`` is added in
+the cycle that it is issued.
 
 Checker
 -------
@@ -190,14 +212,23 @@ asserts:
 * stable payloads under valid on the descriptor request, the dispatch and the
   completion record, and 64-byte aligned request and record addresses
 * the descriptor credit equals the reads under way, the check stages and the
-  buffer, and never exceeds two
-* the job count stays within four, with the undispatched and unwritten counts
-  below it, and a take only with room and no halt
+  buffer, and never exceeds eight, and at most eight reads are outstanding
+* no descriptor beat reaches the check stages after a failed one until the
+  halt ends, and a descriptor error halt ends with ``DESC_HEAD`` on the failed
+  descriptor
+* the halt completes only with no tag held, every record answered and the
+  credit zero, and ``FATAL`` rises only then
+* the job count stays within eight, with the undispatched and unwritten counts
+  below it, and a take only with room, in the run state or a descriptor error
+  drain
+* a tag is held from its take to its record's issue and not given again
+  before, and record tags come back with the B responses in the order sent
 * tags given in turn, dispatch and retirement in take order, records in take
   order with the descriptor's cookie, opcode and index, an invalid job's
   record with its status and zero pages, and record words 3 to 15 zero
 * a completion B only for a record already sent, and unread plus reserved
   slots below ``COMP_SIZE``
+* a record's write error event carries the record's own tag
 * ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE``, and ``DONE`` or ``ERROR`` set
   only after a record's B
 * the four enables equal, nothing outstanding and every unit idle while they

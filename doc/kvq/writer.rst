@@ -14,7 +14,8 @@ bursts at ``dst_frame`` plus 0, 512, 1,024 and 1,536 (plus 2,048 for V), a
 trailer header one 5-beat burst at plus 4,096. Each burst pushes its AW entry
 and its tracking entry in one cycle, then moves its beats into the W queue and
 marks the last. A completion record waiting in its holding register goes out
-as a one-beat burst at the next burst boundary. Every burst uses ID 0, INCR,
+as a one-beat burst at the next burst boundary, when fewer than three records
+have their B outstanding. Every burst uses ID 0, INCR,
 64-byte beats and full strobes, and W bursts follow the AW order because both
 queues are filled in the same order.
 
@@ -46,10 +47,14 @@ to spare.
      - Beats, then one output register on ``m_axi_w*``
    * - Tracking
      - 32
-     - One entry a burst until its B, about 300 cycles of bursts
+     - One entry a burst until its B, about three pages (nine bursts each)
+       and three records
+   * - Records
+     - 3
+     - The tag of each record with B outstanding
    * - Ends
-     - 4
-     - One entry a job until its bursts are answered
+     - 8
+     - One entry a job until its bursts are answered, one for each tag
 
 Tracking and retirement
 -----------------------
@@ -58,9 +63,8 @@ With a single write ID the B responses return in AW order, so the head of the
 tracking queue names the burst of every response. Per job tag we keep the
 first write error (status and page), a flag for a bad burst in the current
 page, the count of leading pages retired OKAY and the non-finite flag of
-those pages. A page retires with its trailer's B: the page pulse goes out when
-all nine bursts answered OKAY, and the page counts for the job only while the
-job has seen no write error.
+those pages. A page retires with its trailer's B and counts for the job when
+all nine bursts answered OKAY and the job has seen no write error.
 
 An end header takes an entry in the ends queue with the number of bursts
 issued before it. The job retires when the count of answered bursts reaches
@@ -84,5 +88,8 @@ beats, are taken and dropped. Bursts already queued complete as usual. The
 flag clears when the job retires, before its tag can be used again.
 
 The completion record's response goes to the front end on
-``writer_fe_comp_b_*``. Its error event carries job 0, as the record has no
-tag.
+``writer_fe_comp_b_*`` with the record's ``comp_tag_t`` (tag, interrupt flag
+and failed flag) taken from the records queue, so the front end raises
+``DONE`` and ``ERROR`` after the tag has been reused. Records are answered in
+the order sent because every burst uses one ID. The error event of a failed
+record write carries the record's tag.

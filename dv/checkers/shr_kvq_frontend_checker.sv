@@ -26,13 +26,13 @@ module shr_kvq_frontend_checker
     input logic                                writer_fe_comp_ready,
     input completion_t                         fe_writer_comp,
     input logic                                writer_fe_comp_b_valid,
+    input comp_tag_t                           writer_fe_comp_b_tag,
     input logic                                reader_fe_err_valid,
     input logic                                buffer_fe_err_valid,
     input logic                                writer_fe_err_valid,
     input err_event_t                          writer_fe_err,
     input logic                                buffer_fe_read_beat,
     input logic                                writer_fe_write_beat,
-    input logic                                writer_fe_page_done,
     input logic                                reader_fe_idle,
     input logic                                buffer_fe_idle,
     input logic                                quant_fe_idle,
@@ -43,8 +43,17 @@ module shr_kvq_frontend_checker
     input desc_checked_t                       take_desc,
     input logic                                record_issue,
     input logic                                record_b,
+    input logic                                beat_error,
+    input logic                                beat_check,
+    input logic                                halt_done,
+    input logic                                prefetch_discarded,
+    input logic                                fatal_completion,
+    input ring_index_t                         fatal_index,
+    input ring_index_t                         desc_head,
     input job_t                                job_alloc,
     input job_t                                job_write,
+    input job_t                                job_retire,
+    input logic          [ RECORD_COUNT_W-1:0] records_unanswered,
     input logic          [    JOB_COUNT_W-1:0] jobs_count,
     input logic          [    JOB_COUNT_W-1:0] jobs_undispatched,
     input logic          [    JOB_COUNT_W-1:0] jobs_unwritten,
@@ -142,18 +151,55 @@ module shr_kvq_frontend_checker
 
   // DESCRIPTOR CREDIT AND JOB TABLE
   desc_room :
-  assert property (3'(held_count) + 3'(desc_inflight) + 3'(check_count) <= 3'(DESC_BUFFER));
+  assert property (5'(held_count) + 5'(desc_inflight) + 5'(check_count) <= 5'(DESC_BUFFER));
   desc_used_sum :
-  assert property (3'(held_count) + 3'(desc_inflight) + 3'(check_count) == 3'(desc_used));
+  assert property (5'(held_count) + 5'(desc_inflight) + 5'(check_count) == 5'(desc_used));
   desc_beat_expected :
   assert property (buffer_fe_desc_valid |-> desc_inflight != '0);
+
+  // Descriptor reads issued and not yet returned, counted at the request port
+  int desc_reads_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_reads_open <= 0;
+    else
+      desc_reads_open <= desc_reads_open + int'(fe_reader_desc_valid && reader_fe_desc_ready) -
+        int'(buffer_fe_desc_valid);
+  end
+  desc_reads_bound :
+  assert property (desc_reads_open <= int'(DESC_BUFFER));
+  desc_reads_counted :
+  assert property (desc_reads_open + int'(fe_reader_desc_valid) == int'(desc_inflight));
+
+  // After a failed descriptor beat no later beat reaches the check stages
+  // until the halt has ended.
+  logic desc_failed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_failed <= 1'b0;
+    else if (beat_error) desc_failed <= 1'b1;
+    else if (halt_state == HALT_STOPPED) desc_failed <= 1'b0;
+  end
+  desc_beats_discarded :
+  assert property (desc_failed |-> !beat_check);
+  desc_failed_halts :
+  assert property (beat_error && halt_state == HALT_RUN |=> halt_state == HALT_DRAIN);
+
+  // HALT
+  halt_waits :
+  assert property (halt_done |-> jobs_count == '0 && records_unanswered == '0 &&
+      desc_used == '0 && desc_inflight == '0 && !fe_writer_comp_valid);
+  // Descriptors ahead of a failed one are all taken, so the head ends on it.
+  halt_head_at_failed :
+  assert property (halt_done && !fatal_completion && !prefetch_discarded |->
+      desc_head == fatal_index);
+  fatal_after_drain :
+  assert property ($rose(irq_status[IRQ_FATAL]) |-> $past(halt_done));
   job_table_bound :
   assert property (jobs_count <= JOB_COUNT_W'(JOBS));
   job_counts_ordered :
   assert property (jobs_undispatched <= jobs_count && jobs_unwritten <= jobs_count);
   take_with_room :
   assert property (take |-> jobs_count < JOB_COUNT_W'(JOBS) && held_count != '0 &&
-      halt_state == HALT_RUN);
+      (halt_state == HALT_RUN || (halt_state == HALT_DRAIN && !prefetch_discarded)));
   record_after_done :
   assert property (record_issue |-> job_done[job_write]);
   // A completion B answers a record already sent to the writer.
@@ -166,6 +212,26 @@ module shr_kvq_frontend_checker
   end
   record_b_expected :
   assert property (record_b |-> records_sent > 0);
+  records_counted :
+  assert property (records_sent + int'(fe_writer_comp_valid) == int'(records_unanswered));
+
+  // TAGS
+  // A tag is held from its take until its record is issued, and is not given
+  // again before.
+  logic [JOBS-1:0] tag_held;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_held <= '0;
+    else begin
+      if (record_issue) tag_held[job_write] <= 1'b0;
+      if (take) tag_held[job_alloc] <= 1'b1;
+    end
+  end
+  tag_free_at_take :
+  assert property (take |-> !tag_held[job_alloc]);
+  tag_held_at_issue :
+  assert property (record_issue |-> tag_held[job_write]);
+  tags_counted :
+  assert property ($countones(tag_held) == int'(jobs_count));
 
   // Unread records and reserved slots leave one entry of the ring free.
   logic [16:0] comp_used;
@@ -188,6 +254,7 @@ module shr_kvq_frontend_checker
   taken_t to_dispatch[$];
   taken_t to_retire[$];
   taken_t to_write[$];
+  comp_tag_t to_answer[$];
   job_t next_tag;
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,8 +262,18 @@ module shr_kvq_frontend_checker
       to_dispatch.delete();
       to_retire.delete();
       to_write.delete();
+      to_answer.delete();
       next_tag <= '0;
     end else begin
+      // Record tags come back with the B responses in the order sent.
+      if (record_b) begin
+        assert (to_answer.size() != 0 && to_answer[0] == writer_fe_comp_b_tag &&
+                job_retire == writer_fe_comp_b_tag.job)
+        else $error("record tag %0d answered out of order", writer_fe_comp_b_tag.job);
+        if (to_answer.size() != 0) void'(to_answer.pop_front());
+      end
+      if (fe_writer_comp_valid && writer_fe_comp_ready) to_answer.push_back(fe_writer_comp.tag);
+
       if (fe_writer_comp_valid && writer_fe_comp_ready) begin
         if (to_write.size() == 0) begin
           assert (0)
@@ -204,6 +281,9 @@ module shr_kvq_frontend_checker
         end else begin
           taken_t expected;
           expected = to_write.pop_front();
+          assert (fe_writer_comp.tag.job == expected.tag &&
+                  fe_writer_comp.tag.failed == (fe_writer_comp.data[39:32] != STATUS_OK))
+          else $error("record tag %0d does not name its job", fe_writer_comp.tag.job);
           assert (fe_writer_comp.data[31:0] == expected.cookie &&
                   fe_writer_comp.data[47:40] == 8'(expected.opcode) &&
                   fe_writer_comp.data[63:48] == expected.index)
@@ -267,14 +347,14 @@ module shr_kvq_frontend_checker
   assign units_stopped = fe_top_clock_enable == '0;
   assign events_quiet = !buffer_fe_desc_valid && !writer_fe_done_valid &&
       !writer_fe_comp_b_valid && !reader_fe_err_valid && !buffer_fe_err_valid &&
-      !writer_fe_err_valid && !buffer_fe_read_beat && !writer_fe_write_beat &&
-      !writer_fe_page_done;
+      !writer_fe_err_valid && !buffer_fe_read_beat && !writer_fe_write_beat;
 
   enables_together :
   assert property (fe_top_clock_enable == '0 || fe_top_clock_enable == '1);
   stopped_quiet :
   assert property (units_stopped |-> !fe_reader_desc_valid && !fe_reader_job_valid &&
-      !fe_writer_comp_valid && jobs_count == '0 && desc_used == '0 && events_quiet);
+      !fe_writer_comp_valid && jobs_count == '0 && records_unanswered == '0 && desc_used == '0 &&
+      events_quiet);
   stopped_idle :
   assert property (units_stopped |-> reader_fe_idle && buffer_fe_idle && quant_fe_idle &&
       writer_fe_idle);
@@ -285,9 +365,11 @@ module shr_kvq_frontend_checker
       fe_top_clock_enable[0], 2
   ));
   awake_with_work :
-  assert property (jobs_count != '0 || desc_used != '0 |=> fe_top_clock_enable == '1);
+  assert property (jobs_count != '0 || records_unanswered != '0 || desc_used != '0 |=>
+      fe_top_clock_enable == '1);
   sleep_when_done :
-  assert property (jobs_count == '0 && desc_used == '0 && !fe_reader_desc_valid &&
+  assert property (jobs_count == '0 && records_unanswered == '0 && desc_used == '0 &&
+      !fe_reader_desc_valid &&
       reader_fe_idle && buffer_fe_idle && quant_fe_idle && writer_fe_idle && !ctrl_enable |=>
       fe_top_clock_enable == '0);
 
@@ -301,10 +383,11 @@ module shr_kvq_frontend_checker
   ));
   err_cleared :
   assert property (write_err_info && !err_event_valid |=> !err_valid);
-  // A record's write error names the retired tag, so it must come with the B.
+  // A record's write error comes with its B and names the record's tag.
   err_completion_with_b :
   assert property (writer_fe_err_valid && writer_fe_err.write &&
-      writer_fe_err.source == 4'(WPOINT_COMPLETION) |-> record_b);
+      writer_fe_err.source == 4'(WPOINT_COMPLETION) |-> record_b &&
+      writer_fe_err.job == writer_fe_comp_b_tag.job);
   err_any_source :
   assert property (reader_fe_err_valid || buffer_fe_err_valid || writer_fe_err_valid |->
       err_event_valid);
@@ -335,13 +418,13 @@ bind shr_kvq_frontend shr_kvq_frontend_checker u_frontend_checker (
     .writer_fe_comp_ready  (writer_fe_comp_ready),
     .fe_writer_comp        (fe_writer_comp),
     .writer_fe_comp_b_valid(writer_fe_comp_b_valid),
+    .writer_fe_comp_b_tag  (writer_fe_comp_b_tag),
     .reader_fe_err_valid   (reader_fe_err_valid),
     .buffer_fe_err_valid   (buffer_fe_err_valid),
     .writer_fe_err_valid   (writer_fe_err_valid),
     .writer_fe_err         (writer_fe_err),
     .buffer_fe_read_beat   (buffer_fe_read_beat),
     .writer_fe_write_beat  (writer_fe_write_beat),
-    .writer_fe_page_done   (writer_fe_page_done),
     .reader_fe_idle        (reader_fe_idle),
     .buffer_fe_idle        (buffer_fe_idle),
     .quant_fe_idle         (quant_fe_idle),
@@ -351,6 +434,15 @@ bind shr_kvq_frontend shr_kvq_frontend_checker u_frontend_checker (
     .take_desc             (take_desc),
     .record_issue          (record_issue),
     .record_b              (record_b),
+    .beat_error            (beat_error),
+    .beat_check            (beat_check),
+    .halt_done             (halt_done),
+    .prefetch_discarded    (prefetch_discarded),
+    .fatal_completion      (fatal_completion),
+    .fatal_index           (fatal_index),
+    .desc_head             (desc_head),
+    .job_retire            (job_retire),
+    .records_unanswered    (records_unanswered),
     .job_alloc             (job_alloc),
     .job_write             (job_write),
     .jobs_count            (jobs_count),

@@ -38,6 +38,9 @@ module shr_kvq_writer_checker
     input logic                              writer_fe_comp_ready,
     input completion_t                       fe_writer_comp,
     input logic                              writer_fe_comp_b_valid,
+    input comp_tag_t                         writer_fe_comp_b_tag,
+    input logic                              writer_fe_err_valid,
+    input err_event_t                        writer_fe_err,
     input logic                              writer_fe_idle,
     // internal state
     input logic                              aw_push,
@@ -232,6 +235,27 @@ module shr_kvq_writer_checker
   assert property (writer_fe_idle |-> !m_axi_awvalid && !m_axi_wvalid && track_count == '0 &&
       !writer_fe_comp_b_valid);
 
+  // RECORD TAGS
+  // Each record's tag comes back with its own B, in the order the records were taken, and
+  // at most three records have their B outstanding.
+  comp_tag_t record_tags[$];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) record_tags.delete();
+    else begin
+      if (writer_fe_comp_b_valid) begin
+        assert (record_tags.size() != 0 && record_tags[0] == writer_fe_comp_b_tag)
+        else $error("record tag %0d returned out of order", writer_fe_comp_b_tag.job);
+        if (record_tags.size() != 0) void'(record_tags.pop_front());
+      end
+      if (fe_writer_comp_valid && writer_fe_comp_ready) record_tags.push_back(fe_writer_comp.tag);
+      assert (record_tags.size() <= 4)
+      else $error("more than three records with B outstanding beside the held one");
+    end
+  end
+  record_error_tagged :
+  assert property (writer_fe_err_valid && writer_fe_err.source == 4'(WPOINT_COMPLETION) |->
+      writer_fe_comp_b_valid && writer_fe_err.job == writer_fe_comp_b_tag.job);
+
   // COVER
   drop_seen :
   cover property ($rose(current_drop));
@@ -317,6 +341,9 @@ bind shr_kvq_writer shr_kvq_writer_checker #(
     .writer_fe_comp_ready     (writer_fe_comp_ready),
     .fe_writer_comp           (fe_writer_comp),
     .writer_fe_comp_b_valid   (writer_fe_comp_b_valid),
+    .writer_fe_comp_b_tag     (writer_fe_comp_b_tag),
+    .writer_fe_err_valid      (writer_fe_err_valid),
+    .writer_fe_err            (writer_fe_err),
     .writer_fe_idle           (writer_fe_idle),
     .aw_push                  (aw_push),
     .aw_push_len              (aw_push_data.len),

@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 12
+depth 14
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top shr_kvq_frontend shr_pkg.sv shr_apb_access.sv shr_ring_regs_pkg.sv shr_ring_regs.sv shr_desc_ring.sv shr_comp_ring.sv shr_comp_record.sv shr_irq_regs.sv shr_err_capture.sv shr_clock_enable.sv shr_kvq_pkg.sv shr_kvq_frontend_pkg.sv shr_kvq_frontend_check.sv shr_kvq_frontend.sv shr_kvq_frontend_jobs_formal.sv
+read_slang -D FORMAL --top shr_kvq_frontend shr_pkg.sv shr_apb_access.sv shr_ring_regs_pkg.sv shr_ring_regs.sv shr_desc_ring.sv shr_comp_ring.sv shr_comp_record.sv shr_irq_regs.sv shr_err_capture.sv shr_clock_enable.sv shr_halt_control.sv shr_job_pointers.sv shr_kvq_pkg.sv shr_kvq_frontend_pkg.sv shr_kvq_frontend_check.sv shr_kvq_frontend.sv shr_kvq_frontend_jobs_formal.sv shr_jobs_formal_model.sv
 prep -top shr_kvq_frontend
 
 [files]
@@ -20,8 +20,11 @@ rtl/common/shr_comp_record.sv
 rtl/common/shr_irq_regs.sv
 rtl/common/shr_err_capture.sv
 rtl/common/shr_clock_enable.sv
+rtl/common/shr_halt_control.sv
+rtl/common/shr_job_pointers.sv
 rtl/kvq/shr_kvq_pkg.sv
 rtl/kvq/shr_kvq_frontend_pkg.sv
 rtl/kvq/shr_kvq_frontend_check.sv
 rtl/kvq/shr_kvq_frontend.sv
 dv/formal/shr_kvq_frontend_jobs_formal.sv
+dv/formal/shr_jobs_formal_model.sv

@@ -29,6 +29,7 @@ module shr_kvq_writer_jobs_formal
   localparam int unsigned END_POINTER_W = $clog2(END_DEPTH);
   localparam int unsigned TRACK_POINTER_W = $clog2(TRACK_DEPTH);
   localparam int unsigned TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned END_COUNT_W = $clog2(END_DEPTH + 1);
   localparam int unsigned END_W = JOB_W + $bits(status_t) + PAGES_W + COUNT_W;
 
   // DESIGN
@@ -82,10 +83,10 @@ module shr_kvq_writer_jobs_formal
       .fe_writer_comp           (comp),
       .writer_fe_comp_b_valid   (),
       .writer_fe_comp_b_resp    (),
+      .writer_fe_comp_b_tag     (),
       .writer_fe_err_valid      (),
       .writer_fe_err            (),
       .writer_fe_write_beat     (),
-      .writer_fe_page_done      (),
       .writer_fe_idle           ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -250,11 +251,11 @@ module shr_kvq_writer_jobs_formal
       assert (u_writer.u_headers.pop_valid == (u_writer.u_headers.count != '0));
       if (settled) begin
         assert (u_writer.u_headers.push_ready == (u_writer.u_headers.count != 2'(HEADER_DEPTH)));
-        assert (u_writer.u_ends.push_ready == (u_writer.u_ends.count != 3'(END_DEPTH)));
+        assert (u_writer.u_ends.push_ready == (u_writer.u_ends.count != END_COUNT_W'(END_DEPTH)));
       end
       assert (u_writer.u_ends.write_pointer ==
           END_POINTER_W'(u_writer.u_ends.read_pointer + u_writer.u_ends.count));
-      assert (u_writer.u_ends.count <= 3'(END_DEPTH));
+      assert (u_writer.u_ends.count <= END_COUNT_W'(END_DEPTH));
       assert (u_writer.u_ends.pop_valid == (u_writer.u_ends.count != '0));
 
       assert (u_writer.u_aw.write_pointer == 1'(u_writer.u_aw.read_pointer + u_writer.u_aw.count));

@@ -96,6 +96,7 @@ module shr_kvq
   slot_entry_t reader_buffer_alloc;
   logic buffer_reader_stop_valid;
   job_t buffer_reader_stop_job;
+  logic buffer_reader_marker_free;
   logic buffer_fe_err_valid;
   err_event_t buffer_fe_err;
   logic buffer_fe_read_beat;
@@ -129,10 +130,10 @@ module shr_kvq
   completion_t fe_writer_comp;
   logic writer_fe_comp_b_valid;
   resp_t writer_fe_comp_b_resp;
+  comp_tag_t writer_fe_comp_b_tag;
   logic writer_fe_err_valid;
   err_event_t writer_fe_err;
   logic writer_fe_write_beat;
-  logic writer_fe_page_done;
   logic writer_fe_idle;
 
   // UNITS
@@ -165,6 +166,7 @@ module shr_kvq
       .fe_writer_comp        (fe_writer_comp),
       .writer_fe_comp_b_valid(writer_fe_comp_b_valid),
       .writer_fe_comp_b_resp (writer_fe_comp_b_resp),
+      .writer_fe_comp_b_tag  (writer_fe_comp_b_tag),
       .reader_fe_err_valid   (reader_fe_err_valid),
       .reader_fe_err         (reader_fe_err),
       .buffer_fe_err_valid   (buffer_fe_err_valid),
@@ -173,7 +175,6 @@ module shr_kvq
       .writer_fe_err         (writer_fe_err),
       .buffer_fe_read_beat   (buffer_fe_read_beat),
       .writer_fe_write_beat  (writer_fe_write_beat),
-      .writer_fe_page_done   (writer_fe_page_done),
       .reader_fe_idle        (reader_fe_idle),
       .buffer_fe_idle        (buffer_fe_idle),
       .quant_fe_idle         (quant_fe_idle),
@@ -208,6 +209,7 @@ module shr_kvq
       .quant_reader_free        (quant_reader_free),
       .buffer_reader_stop_valid (buffer_reader_stop_valid),
       .buffer_reader_stop_job   (buffer_reader_stop_job),
+      .buffer_reader_marker_free(buffer_reader_marker_free),
       .writer_reader_stop_valid (writer_reader_stop_valid),
       .writer_reader_stop_job   (writer_reader_stop_job),
       .reader_fe_err_valid      (reader_fe_err_valid),
@@ -233,6 +235,7 @@ module shr_kvq
       .buffer_reader_table      (buffer_reader_table),
       .buffer_reader_stop_valid (buffer_reader_stop_valid),
       .buffer_reader_stop_job   (buffer_reader_stop_job),
+      .buffer_reader_marker_free(buffer_reader_marker_free),
       .buffer_quant_half_valid  (buffer_quant_half_valid),
       .quant_buffer_half_ready  (quant_buffer_half_ready),
       .buffer_quant_half        (buffer_quant_half),
@@ -304,10 +307,10 @@ module shr_kvq
       .fe_writer_comp           (fe_writer_comp),
       .writer_fe_comp_b_valid   (writer_fe_comp_b_valid),
       .writer_fe_comp_b_resp    (writer_fe_comp_b_resp),
+      .writer_fe_comp_b_tag     (writer_fe_comp_b_tag),
       .writer_fe_err_valid      (writer_fe_err_valid),
       .writer_fe_err            (writer_fe_err),
       .writer_fe_write_beat     (writer_fe_write_beat),
-      .writer_fe_page_done      (writer_fe_page_done),
       .writer_fe_idle           (writer_fe_idle)
   );
 

@@ -38,6 +38,7 @@ module shr_kvq_frontend
     output completion_t fe_writer_comp,
     input  logic        writer_fe_comp_b_valid,
     input  resp_t       writer_fe_comp_b_resp,
+    input  comp_tag_t   writer_fe_comp_b_tag,
 
     // ERROR EVENTS AND COUNTERS
     input logic       reader_fe_err_valid,
@@ -48,7 +49,6 @@ module shr_kvq_frontend
     input err_event_t writer_fe_err,
     input logic       buffer_fe_read_beat,
     input logic       writer_fe_write_beat,
-    input logic       writer_fe_page_done,
 
     // UNIT CLOCKS
     input  logic                       reader_fe_idle,
@@ -60,12 +60,17 @@ module shr_kvq_frontend
 
   import shr_kvq_frontend_pkg::*;
 
-  // PPROT is ignored by the register map. The check-stage count is read only
-  // by the bound checker.
+  // PPROT and the tag of an answered record are not used here. The check-stage
+  // count and the answer pointer are read only by the bound checker, and the
+  // fatal event stays inside the halt control.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] unused_pprot;
+  job_t unused_answer_job;
   logic [1:0] check_count;
+  job_t job_retire;
+  logic fatal_event;
   assign unused_pprot = apb_pprot;
+  assign unused_answer_job = writer_fe_comp_b_tag.job;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // REGISTER STATE
@@ -97,8 +102,9 @@ module shr_kvq_frontend
   logic [DESC_COUNT_W-1:0] desc_inflight;  // requested, beat not yet back
   logic [DESC_COUNT_W-1:0] desc_used;  // requested and not yet taken or dropped
   logic [DESC_COUNT_W-1:0] held_count;
-  logic held_read;
-  logic held_write;
+  logic [HELD_W-1:0] held_read;
+  logic [HELD_W-1:0] held_write;
+  logic prefetch_discarded;  // a completion error dropped the prefetched descriptors
   desc_checked_t [DESC_BUFFER-1:0] held_desc;
   logic checked_valid;
   desc_checked_t checked;
@@ -106,19 +112,21 @@ module shr_kvq_frontend
   logic awake_settled;
 
   // JOB TABLE STATE
-  logic [JOB_COUNT_W-1:0] jobs_count;  // taken, record not yet answered
+  logic [JOB_COUNT_W-1:0] jobs_count;  // taken, record not yet issued
+  logic [RECORD_COUNT_W-1:0] records_unanswered;
   logic [JOB_COUNT_W-1:0] jobs_undispatched;
   logic [JOB_COUNT_W-1:0] jobs_unwritten;
   job_t job_alloc;
   job_t job_dispatch;
   job_t job_write;
-  job_t job_retire;
   logic [JOBS-1:0] job_valid;  // passed validation
   logic [JOBS-1:0] job_done;
   kvq_job_t [JOBS-1:0] job_params;
   job_record_t [JOBS-1:0] job_record;
   job_result_t [JOBS-1:0] job_result;
   addr_t comp_write_addr;
+  job_record_t write_record;
+  job_result_t write_result;
 
   // EVENTS
   logic busy;
@@ -131,8 +139,9 @@ module shr_kvq_frontend
   logic beat_drop;
   logic desc_fatal;
   logic comp_fatal;
-  logic fatal_event;
   logic halt_done;
+  logic halt_drained;
+  logic flush;
   logic take;
   logic comp_slot_free;
   logic dispatch_free;
@@ -141,7 +150,7 @@ module shr_kvq_frontend
   logic record_b;
   logic wake;
 
-  assign busy = jobs_count != '0 || desc_used != '0;
+  assign busy = jobs_count != '0 || records_unanswered != '0 || desc_used != '0;
   assign units_idle = reader_fe_idle && buffer_fe_idle && quant_fe_idle && writer_fe_idle;
 
   // REGISTER VIEW
@@ -201,36 +210,38 @@ module shr_kvq_frontend
   assign clear_counters = write_ctrl && apb_pwdata[CTRL_CLEAR_COUNTERS];
 
   // CONTROL AND HALT
+  // A descriptor error keeps the descriptors ahead of the failed one, which
+  // are taken during the drain, and a completion error discards them.
+  assign desc_fatal = beat_error;
+  assign comp_fatal = record_b && writer_fe_comp_b_resp != RESP_OKAY;
+  assign flush = comp_fatal;
+  assign halt_drained = jobs_count == '0 && records_unanswered == '0 && desc_used == '0;
+
+  shr_halt_control #(
+      .INDEX_W(RING_W)
+  ) u_halt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_ctrl      (write_ctrl),
+      .write_enable    (apb_pwdata[CTRL_ENABLE]),
+      .desc_error      (desc_fatal),
+      .comp_error      (comp_fatal),
+      .drained         (halt_drained),
+      .desc_index      (desc_arrive),
+      .comp_index      (comp_tail),
+      .ctrl_enable     (ctrl_enable),
+      .halt_state      (halt_state),
+      .fatal_event     (fatal_event),
+      .halt_done       (halt_done),
+      .fatal_completion(fatal_completion),
+      .fatal_index     (fatal_index)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_enable <= 1'b0;
-      halt_state <= HALT_RUN;
-      fatal_completion <= 1'b0;
-      fatal_index <= '0;
-    end else begin
-      if (halt_done) ctrl_enable <= 1'b0;
-      else if (write_ctrl) ctrl_enable <= apb_pwdata[CTRL_ENABLE];
-
-      unique case (halt_state)
-        HALT_RUN: if (fatal_event) halt_state <= HALT_DRAIN;
-        HALT_DRAIN: if (halt_done) halt_state <= HALT_STOPPED;
-        HALT_STOPPED: if (write_ctrl && apb_pwdata[CTRL_ENABLE]) halt_state <= HALT_RUN;
-        default: halt_state <= HALT_RUN;
-      endcase
-
-      if (fatal_event) begin
-        fatal_completion <= comp_fatal;
-        fatal_index <= comp_fatal ? comp_tail : desc_arrive;
-      end
-    end
+    if (!rst_n) prefetch_discarded <= 1'b0;
+    else if (flush) prefetch_discarded <= 1'b1;
+    else if (halt_done) prefetch_discarded <= 1'b0;
   end
-
-  // A completion error takes precedence when both fatal causes meet. Later
-  // failures of the same halt leave FATAL_INFO alone.
-  assign desc_fatal  = beat_error && halt_state == HALT_RUN;
-  assign comp_fatal  = record_b && writer_fe_comp_b_resp != RESP_OKAY;
-  assign fatal_event = (desc_fatal || comp_fatal) && halt_state == HALT_RUN;
-  assign halt_done   = halt_state == HALT_DRAIN && jobs_count == '0 && desc_inflight == '0;
 
   // RINGS
   shr_desc_ring #(
@@ -286,8 +297,8 @@ module shr_kvq_frontend
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_DONE] = record_b && !comp_fatal && job_record[job_retire].irq;
-    irq_set[IRQ_ERROR] = record_b && !comp_fatal && job_result[job_retire].status != STATUS_OK;
+    irq_set[IRQ_DONE] = record_b && !comp_fatal && writer_fe_comp_b_tag.irq;
+    irq_set[IRQ_ERROR] = record_b && !comp_fatal && writer_fe_comp_b_tag.failed;
     irq_set[IRQ_FATAL] = halt_done;
   end
 
@@ -313,8 +324,6 @@ module shr_kvq_frontend
   resp_t desc_err_resp_q;
   ring_index_t desc_err_index_q;
   err_event_t desc_err;
-  err_event_t writer_err;
-  logic writer_err_completion;
   logic err_event_valid;
   err_event_t err_event;
 
@@ -338,19 +347,13 @@ module shr_kvq_frontend
     desc_err.addr = {desc_base, {RING_BASE_LSB{1'b0}}} +
         {{(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}, desc_err_index_q, {RING_BASE_LSB{1'b0}}};
 
-    // The writer does not know the tag of a record. Its event comes with the
-    // record's B response, so the tag is the one being retired.
-    writer_err = writer_fe_err;
-    writer_err_completion = writer_fe_err.write && writer_fe_err.source == 4'(WPOINT_COMPLETION);
-    if (writer_err_completion) writer_err.job = job_retire;
-
     err_event_valid = 1'b1;
     if (desc_err_valid_q) err_event = desc_err;
     else if (reader_fe_err_valid) err_event = reader_fe_err;
     else if (buffer_fe_err_valid) err_event = buffer_fe_err;
     else begin
       err_event_valid = writer_fe_err_valid;
-      err_event = writer_err;
+      err_event = writer_fe_err;
     end
   end
 
@@ -379,7 +382,7 @@ module shr_kvq_frontend
       perf_write_beats <= '0;
       perf_jobs <= '0;
     end else begin
-      if (writer_fe_page_done) perf_pages <= perf_pages + 1'b1;
+      if (record_issue) perf_pages <= perf_pages + PERF_W'(write_result.pages);
       if (buffer_fe_read_beat) perf_read_beats <= perf_read_beats + 1'b1;
       if (writer_fe_write_beat) perf_write_beats <= perf_write_beats + 1'b1;
       if (record_b && !comp_fatal) perf_jobs <= perf_jobs + 1'b1;
@@ -411,8 +414,8 @@ module shr_kvq_frontend
       if (!fe_reader_desc_valid || reader_fe_desc_ready) fe_reader_desc_valid <= fetch_allowed;
       desc_inflight <= desc_inflight_next;
 
-      // a halt discards the check stages and the buffer
-      if (fatal_event) desc_used <= desc_inflight_next;
+      // a completion error discards the check stages and the buffer
+      if (flush) desc_used <= desc_inflight_next;
       else
         desc_used <= desc_used + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(take) -
             DESC_COUNT_W'(beat_drop);
@@ -427,7 +430,7 @@ module shr_kvq_frontend
   shr_kvq_frontend_check u_check (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (fatal_event),
+      .flush        (flush),
       .beat_valid   (beat_check),
       .beat_data    (buffer_fe_desc.data),
       .beat_index   (desc_arrive),
@@ -440,15 +443,15 @@ module shr_kvq_frontend
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_count <= '0;
-      held_read  <= 1'b0;
-      held_write <= 1'b0;
-    end else if (fatal_event) begin
+      held_read  <= '0;
+      held_write <= '0;
+    end else if (flush) begin
       held_count <= '0;
-      held_read  <= 1'b0;
-      held_write <= 1'b0;
+      held_read  <= '0;
+      held_write <= '0;
     end else begin
-      if (checked_valid) held_write <= !held_write;
-      if (take) held_read <= !held_read;
+      if (checked_valid) held_write <= held_write + 1'b1;
+      if (take) held_read <= held_read + 1'b1;
       held_count <= held_count + DESC_COUNT_W'(checked_valid) - DESC_COUNT_W'(take);
     end
   end
@@ -464,7 +467,7 @@ module shr_kvq_frontend
   assign take_desc = held_desc[held_read];
   assign take_valid = take_desc.status == STATUS_OK;
   assign take = held_count != '0 && jobs_count < JOB_COUNT_W'(JOBS) && comp_slot_free &&
-      halt_state == HALT_RUN;
+      (halt_state == HALT_RUN || (halt_state == HALT_DRAIN && !prefetch_discarded));
 
   always_ff @(posedge clk) begin
     if (take) begin
@@ -497,31 +500,39 @@ module shr_kvq_frontend
       (!fe_writer_comp_valid || writer_fe_comp_ready);
   assign record_b = writer_fe_comp_b_valid;
 
+  shr_job_pointers #(
+      .JOBS          (JOBS),
+      .TAG_W         (JOB_W),
+      .COUNT_W       (JOB_COUNT_W),
+      .RECORD_COUNT_W(RECORD_COUNT_W),
+      .FREE_AT_ISSUE (1'b1)
+  ) u_pointers (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .take              (take),
+      .dispatch          (dispatch_consider),
+      .issue             (record_issue),
+      .answer            (record_b),
+      .job_alloc         (job_alloc),
+      .job_dispatch      (job_dispatch),
+      .job_write         (job_write),
+      .job_retire        (job_retire),
+      .jobs_count        (jobs_count),
+      .jobs_undispatched (jobs_undispatched),
+      .jobs_unwritten    (jobs_unwritten),
+      .records_unanswered(records_unanswered)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jobs_count <= '0;
-      jobs_undispatched <= '0;
-      jobs_unwritten <= '0;
-      job_alloc <= '0;
-      job_dispatch <= '0;
-      job_write <= '0;
-      job_retire <= '0;
       job_valid <= '0;
-      job_done <= '0;
+      job_done  <= '0;
     end else begin
-      jobs_count <= jobs_count + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_b);
-      jobs_undispatched <= jobs_undispatched + JOB_COUNT_W'(take) - JOB_COUNT_W'(dispatch_consider);
-      jobs_unwritten <= jobs_unwritten + JOB_COUNT_W'(take) - JOB_COUNT_W'(record_issue);
-
       if (take) begin
-        job_alloc <= job_alloc + 1'b1;
         job_valid[job_alloc] <= take_valid;
-        job_done[job_alloc] <= 1'b0;
+        job_done[job_alloc]  <= 1'b0;
       end
       if (writer_fe_done_valid) job_done[writer_fe_done.job] <= 1'b1;
-      if (dispatch_consider) job_dispatch <= job_dispatch + 1'b1;
-      if (record_issue) job_write <= job_write + 1'b1;
-      if (record_b) job_retire <= job_retire + 1'b1;
     end
   end
 
@@ -549,11 +560,8 @@ module shr_kvq_frontend
   end
 
   // COMPLETION RECORD
-  // The IRQ flag of the record is read at retirement instead.
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_record_t write_record;
-  /* verilator lint_on UNUSEDSIGNAL */
-  job_result_t write_result;
+  // The tag, the IRQ flag and the failure travel with the record, because the
+  // tag is free for the next job once the record is issued.
   logic [31:0] record_result;
   data_t record_data;
 
@@ -580,6 +588,11 @@ module shr_kvq_frontend
 
   always_ff @(posedge clk) begin
     if (record_issue) begin
+      fe_writer_comp.tag <= '{
+          job: job_write,
+          irq: write_record.irq,
+          failed: write_result.status != STATUS_OK
+      };
       fe_writer_comp.addr <= comp_write_addr;
       fe_writer_comp.data <= record_data;
     end

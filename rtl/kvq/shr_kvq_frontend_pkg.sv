@@ -19,9 +19,14 @@ package shr_kvq_frontend_pkg;
   typedef shr_ring_regs_pkg::ring_base_t ring_base_t;
 
   // Descriptors past the job table, counting reads under way.
-  localparam int unsigned DESC_BUFFER = 2;
-  localparam int unsigned DESC_COUNT_W = 2;
+  localparam int unsigned DESC_BUFFER = 8;
+  localparam int unsigned DESC_COUNT_W = 4;  // 0 to DESC_BUFFER
+  localparam int unsigned HELD_W = 3;  // buffer entry pointer
   localparam int unsigned JOB_COUNT_W = 4;  // 0 to JOBS
+
+  // Records issued and not yet answered: the writer's three with B
+  // outstanding, its holding register and the record register.
+  localparam int unsigned RECORD_COUNT_W = 3;
 
   // ALIGNMENT
   localparam int unsigned TABLE_ALIGN_W = 6;
@@ -68,10 +73,9 @@ package shr_kvq_frontend_pkg;
   } job_result_t;
 
   // HALT STATES
-  typedef enum logic [1:0] {
-    HALT_RUN     = 2'd0,
-    HALT_DRAIN   = 2'd1,
-    HALT_STOPPED = 2'd2
-  } halt_state_e;
+  typedef shr_ring_regs_pkg::halt_state_e halt_state_e;
+  localparam halt_state_e HALT_RUN = shr_ring_regs_pkg::HALT_RUN;
+  localparam halt_state_e HALT_DRAIN = shr_ring_regs_pkg::HALT_DRAIN;
+  localparam halt_state_e HALT_STOPPED = shr_ring_regs_pkg::HALT_STOPPED;
 
 endpackage

@@ -116,7 +116,7 @@ package shr_kvq_pkg;
 
   // DISPATCHED JOB
   // A job that failed validation is dispatched too, with its status, so that
-  // its end marker keeps its place in the half-slot ring; it issues no reads.
+  // its end marker keeps its place in ring order; it issues no reads.
   typedef struct packed {
     job_t job;
     status_t status;  // validation result
@@ -138,8 +138,9 @@ package shr_kvq_pkg;
 
   // HALF-SLOT RING ENTRY
   // Written by the reader when it allocates a slot, before the slot's first
-  // read. An end marker closes a job and issues no read; when it carries a
-  // nonzero status, the job fails at page end_page with that status.
+  // read. An end marker closes a job, takes no slot and issues no read. It
+  // stands in ring order after every half allocated before it, and when it
+  // carries a nonzero status the job fails at that page with that status.
   typedef enum logic [1:0] {
     HALF_KEY   = 2'd0,
     HALF_VALUE = 2'd1,
@@ -208,6 +209,7 @@ package shr_kvq_pkg;
   } comp_tag_t;
 
   typedef struct packed {
+    comp_tag_t tag;
     addr_t addr;
     data_t data;
   } completion_t;

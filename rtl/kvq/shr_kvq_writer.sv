@@ -7,7 +7,8 @@ module shr_kvq_writer
     parameter int unsigned W_DEPTH      = 4,
     parameter int unsigned AW_DEPTH     = 2,
     parameter int unsigned TRACK_DEPTH  = 32,
-    parameter int unsigned END_DEPTH    = 4
+    parameter int unsigned RECORD_DEPTH = 3,
+    parameter int unsigned END_DEPTH    = JOBS
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,10 +53,10 @@ module shr_kvq_writer
     input  completion_t fe_writer_comp,
     output logic        writer_fe_comp_b_valid,
     output resp_t       writer_fe_comp_b_resp,
+    output comp_tag_t   writer_fe_comp_b_tag,
     output logic        writer_fe_err_valid,
     output err_event_t  writer_fe_err,
     output logic        writer_fe_write_beat,
-    output logic        writer_fe_page_done,
     output logic        writer_fe_idle
 );
 
@@ -174,6 +175,7 @@ module shr_kvq_writer
   logic aw_push_ready;
   logic w_push_ready;
   logic track_push_ready;
+  logic record_push_ready;
   logic end_push_ready;
   logic burst_start;
   logic drop_start;
@@ -196,7 +198,7 @@ module shr_kvq_writer
   assign header_done = beat_move && current_beats_left == HEADER_BEATS_W'(1);
 
   assign comp_start = comp_held && !in_burst && !current_drop && aw_push_ready && w_push_ready &&
-      track_push_ready;
+      track_push_ready && record_push_ready;
   assign burst_start = !comp_start && current_valid && !in_burst && !current_drop &&
       !job_failed[current.job] && aw_push_ready && track_push_ready;
   assign drop_start = current_valid && !in_burst && !current_drop && job_failed[current.job];
@@ -358,9 +360,10 @@ module shr_kvq_writer
   logic track_valid;
   logic [TRACK_COUNT_W-1:0] track_count;
   logic b_take;
+  logic b_completion;
 
   assign track_push_data = comp_start ? track_entry_t
-'{wpoint: WPOINT_COMPLETION, job: '0, page: '0, nonfinite: 1'b0, addr: comp.addr}
+'{wpoint: WPOINT_COMPLETION, job: comp.tag.job, page: '0, nonfinite: 1'b0, addr: comp.addr}
       : track_entry_t
 '{
           wpoint: burst_wpoint,
@@ -390,6 +393,28 @@ module shr_kvq_writer
     if (!rst_n) m_axi_bready <= 1'b0;
     else m_axi_bready <= 1'b1;
   end
+
+  // RECORD TAGS
+  // A record's tag waits here for its B. The depth bounds the records with B
+  // outstanding.
+  comp_tag_t record_head;
+  logic record_valid;
+  logic [$clog2(RECORD_DEPTH+1)-1:0] record_count;
+
+  shr_fifo #(
+      .WIDTH($bits(comp_tag_t)),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(comp_start),
+      .push_ready(record_push_ready),
+      .push_data (comp.tag),
+      .pop_valid (record_valid),
+      .pop_ready (b_take && b_completion),
+      .pop_data  (record_head),
+      .count     (record_count)
+  );
 
   // JOB ENDS
   end_entry_t end_head;
@@ -432,7 +457,6 @@ module shr_kvq_writer
 
   // RESPONSES AND RETIREMENT
   logic b_error;
-  logic b_completion;
   job_t b_job;
   logic [JOBS-1:0] page_bad;
   logic [JOBS-1:0] job_nonfinite;
@@ -467,9 +491,9 @@ module shr_kvq_writer
       end
       writer_reader_stop_valid <= 1'b0;
       writer_reader_stop_job <= '0;
-      writer_fe_page_done <= 1'b0;
       writer_fe_comp_b_valid <= 1'b0;
       writer_fe_comp_b_resp <= RESP_OKAY;
+      writer_fe_comp_b_tag <= '0;
       writer_fe_err_valid <= 1'b0;
       writer_fe_err <= '0;
       writer_fe_done_valid <= 1'b0;
@@ -477,7 +501,6 @@ module shr_kvq_writer
       writer_fe_write_beat <= 1'b0;
     end else begin
       writer_reader_stop_valid <= 1'b0;
-      writer_fe_page_done <= 1'b0;
       writer_fe_comp_b_valid <= 1'b0;
       writer_fe_err_valid <= 1'b0;
       writer_fe_done_valid <= 1'b0;
@@ -497,6 +520,7 @@ module shr_kvq_writer
       if (b_take && b_completion) begin
         writer_fe_comp_b_valid <= 1'b1;
         writer_fe_comp_b_resp  <= m_axi_bresp;
+        writer_fe_comp_b_tag   <= record_head;
       end
 
       if (b_take && !b_completion) begin
@@ -510,12 +534,9 @@ module shr_kvq_writer
         if (b_error) page_bad[b_job] <= 1'b1;
         if (track_head.wpoint == WPOINT_TRAILER) begin
           page_bad[b_job] <= 1'b0;
-          if (!b_error && !page_bad[b_job]) begin
-            writer_fe_page_done <= 1'b1;
-            if (!job_failed[b_job]) begin
-              job_ok_pages[b_job]  <= job_ok_pages[b_job] + 1'b1;
-              job_nonfinite[b_job] <= job_nonfinite[b_job] || track_head.nonfinite;
-            end
+          if (!b_error && !page_bad[b_job] && !job_failed[b_job]) begin
+            job_ok_pages[b_job]  <= job_ok_pages[b_job] + 1'b1;
+            job_nonfinite[b_job] <= job_nonfinite[b_job] || track_head.nonfinite;
           end
         end
       end
@@ -551,6 +572,8 @@ module shr_kvq_writer
 
   // Write responses carry ID 0 only, and the end header alone reads the header's status.
   logic unused_writer_inputs;
-  assign unused_writer_inputs = ^{m_axi_bid, track_valid, current.last_page, current.status};
+  assign unused_writer_inputs = ^{
+    m_axi_bid, track_valid, record_valid, record_count, current.last_page, current.status
+  };
 
 endmodule
