@@ -1,6 +1,7 @@
-// Assertions on the quantizer's page reader: AR channel, read IDs, slot ring and job order.
+// Assertions on the quantizer's page reader: AR channel, read IDs, pair store, slot ring, job order.
 module shr_kvq_reader_checker
   import shr_kvq_pkg::*;
+  import shr_kvq_reader_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,7 @@ module shr_kvq_reader_checker
     input kvq_job_t fe_reader_job,
 
     input logic        buffer_reader_table_valid,
+    input kvq_beat_t   buffer_reader_table,
     input logic        reader_buffer_alloc_valid,
     input slot_t       reader_buffer_alloc_slot,
     input slot_entry_t reader_buffer_alloc,
@@ -34,7 +36,25 @@ module shr_kvq_reader_checker
     input job_t        writer_reader_stop_job,
     input logic        reader_fe_err_valid,
     input err_event_t  reader_fe_err,
-    input logic        reader_fe_idle
+    input logic        reader_fe_idle,
+
+    // PAIR STORE
+    input logic                           table_req_taken,
+    input logic                           table_req_second,
+    input pair_index_t                    request_entry,
+    input pair_state_e [PAIR_ENTRIES-1:0] pair_state,
+    input logic        [PAIR_ENTRIES-1:0] pair_drop,
+    input job_t        [PAIR_ENTRIES-1:0] pair_job,
+    input table_beat_t [PAIR_ENTRIES-1:0] pair_beat,
+    input data_t       [PAIR_ENTRIES-1:0] src_data,
+    input data_t       [PAIR_ENTRIES-1:0] dst_data,
+    input logic        [PAIR_ENTRIES-1:0] current,
+    input logic                           head_valid,
+    input kvq_job_t                       head_job,
+    input table_beat_t                    head_beat,
+    input logic                           head_pop,
+    input logic                           head_closing,
+    input logic                           launch
 );
 
   localparam int unsigned PAGE_IDS = HALF_SLOTS * HALF_BURSTS;
@@ -98,11 +118,11 @@ module shr_kvq_reader_checker
   else $error("AR fields out of the AXI rules");
 
   // SLOT RING
-  // A slot is in use from its allocation to its free pulse; frees come in ring order.
+  // A half's slot is in use from its allocation to its free pulse; frees come in ring order.
+  // An end marker travels beside the ring and takes no slot.
   slot_t alloc_pointer;
   slot_t free_pointer;
   logic [HALF_SLOTS-1:0] in_use;
-  logic [HALF_SLOTS-1:0] end_marker;
   addr_t [HALF_SLOTS-1:0] half_addr;
   logic [PAGE_IDS-1:0] issued;
 
@@ -111,17 +131,15 @@ module shr_kvq_reader_checker
       alloc_pointer <= '0;
       free_pointer <= '0;
       in_use <= '0;
-      end_marker <= '0;
       issued <= '0;
     end else begin
       if (quant_reader_free) begin
         free_pointer <= free_pointer + 1'b1;
         in_use[free_pointer] <= 1'b0;
       end
-      if (reader_buffer_alloc_valid) begin
+      if (half_alloc) begin
         alloc_pointer <= alloc_pointer + 1'b1;
         in_use[reader_buffer_alloc_slot] <= 1'b1;
-        end_marker[reader_buffer_alloc_slot] <= reader_buffer_alloc.kind == HALF_END;
         issued[reader_buffer_alloc_slot*HALF_BURSTS+:HALF_BURSTS] <= '0;
       end
       if (page_ar) issued[m_axi_arid[SLOT_W+BURST_W-1:0]] <= 1'b1;
@@ -129,16 +147,15 @@ module shr_kvq_reader_checker
   end
 
   always_ff @(posedge clk) begin
-    if (reader_buffer_alloc_valid)
-      half_addr[reader_buffer_alloc_slot] <= reader_buffer_alloc.src_addr;
+    if (half_alloc) half_addr[reader_buffer_alloc_slot] <= reader_buffer_alloc.src_addr;
   end
 
   a_alloc_ring_order :
-  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid || reader_buffer_alloc_slot == alloc_pointer))
+  assert property (@(posedge clk) !rst_n || !armed || (!half_alloc || reader_buffer_alloc_slot == alloc_pointer))
   else $error("slot %0d allocated out of ring order", reader_buffer_alloc_slot);
 
   a_alloc_free_slot :
-  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid || !in_use[reader_buffer_alloc_slot]))
+  assert property (@(posedge clk) !rst_n || !armed || (!half_alloc || !in_use[reader_buffer_alloc_slot]))
   else $error("slot %0d allocated again before its drain ended", reader_buffer_alloc_slot);
 
   a_free_in_use :
@@ -148,7 +165,7 @@ module shr_kvq_reader_checker
   // PAGE READS
   // Each burst of a half goes out once, at its place in the half, while the slot is in use.
   a_page_id_once :
-  assert property (@(posedge clk) !rst_n || !armed || (!page_ar || (in_use[ar_slot] && !end_marker[ar_slot] &&
+  assert property (@(posedge clk) !rst_n || !armed || (!page_ar || (in_use[ar_slot] &&
       !issued[m_axi_arid[SLOT_W+BURST_W-1:0]])))
   else $error("page read ID %0d issued twice or for a slot not in use", m_axi_arid);
 
@@ -160,37 +177,72 @@ module shr_kvq_reader_checker
   else $error("page read ID %0d at address %h, not its burst's", m_axi_arid, m_axi_araddr);
 
   a_half_read_whole :
-  assert property (@(posedge clk) !rst_n || !armed || (!quant_reader_free || end_marker[free_pointer] ||
+  assert property (@(posedge clk) !rst_n || !armed || (!quant_reader_free ||
       issued[free_pointer*HALF_BURSTS+:HALF_BURSTS] == '1))
   else $error("slot %0d freed with bursts never issued", free_pointer);
 
   // DESCRIPTOR AND BLOCK-TABLE IDS
-  logic desc_outstanding;
-  logic table_outstanding;
+  // Reads on IDs 64 and 65 return in order on their ID, so counts of reads out are enough.
+  localparam int unsigned DESC_COUNT_W = $clog2(DESC_READS + 2);
+  localparam int unsigned TABLE_COUNT_W = $clog2(2 * TABLE_PAIRS + 2);
+
+  logic desc_ar;
+  logic table_ar;
+  logic [DESC_COUNT_W-1:0] desc_outstanding;
+  logic [TABLE_COUNT_W-1:0] table_outstanding;
+
+  assign desc_ar  = ar_accept && m_axi_arid == ID_DESCRIPTOR;
+  assign table_ar = ar_accept && m_axi_arid == ID_TABLE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_outstanding  <= 1'b0;
-      table_outstanding <= 1'b0;
+      desc_outstanding  <= '0;
+      table_outstanding <= '0;
     end else begin
-      if (ar_accept && m_axi_arid == ID_DESCRIPTOR) desc_outstanding <= 1'b1;
-      else if (buffer_fe_desc_valid) desc_outstanding <= 1'b0;
-      if (ar_accept && m_axi_arid == ID_TABLE) table_outstanding <= 1'b1;
-      else if (buffer_reader_table_valid) table_outstanding <= 1'b0;
+      desc_outstanding <= desc_outstanding + DESC_COUNT_W'(desc_ar) -
+          DESC_COUNT_W'(buffer_fe_desc_valid);
+      table_outstanding <= table_outstanding + TABLE_COUNT_W'(table_ar) -
+          TABLE_COUNT_W'(buffer_reader_table_valid);
     end
   end
 
-  a_desc_id_once :
-  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && m_axi_arid == ID_DESCRIPTOR) || !desc_outstanding))
-  else $error("descriptor read issued with one outstanding");
+  a_desc_reads_outstanding :
+  assert property (@(posedge clk) !rst_n || !armed || (!desc_ar ||
+      desc_outstanding < DESC_COUNT_W'(DESC_READS)))
+  else $error("descriptor read issued with %0d outstanding", DESC_READS);
 
-  a_table_id_once :
-  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && m_axi_arid == ID_TABLE) || !table_outstanding))
-  else $error("block-table read issued with one outstanding");
+  a_desc_beat_expected :
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_fe_desc_valid ||
+      desc_outstanding != '0))
+  else $error("descriptor beat with no read outstanding");
+
+  a_table_reads_outstanding :
+  assert property (@(posedge clk) !rst_n || !armed || (!table_ar ||
+      table_outstanding < TABLE_COUNT_W'(2 * TABLE_PAIRS)))
+  else $error("block-table read issued with %0d pairs outstanding", TABLE_PAIRS);
 
   a_table_beat_expected :
-  assert property (@(posedge clk) !rst_n || !armed || (!buffer_reader_table_valid || table_outstanding))
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_reader_table_valid ||
+      table_outstanding != '0))
   else $error("block-table beat with no read outstanding");
+
+  // Block-table reads go in pairs on consecutive AR handshakes, source first.
+  logic  pair_second_due;
+  addr_t pair_src_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_second_due <= 1'b0;
+    else if (table_ar) pair_second_due <= !pair_second_due;
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_ar && !pair_second_due) pair_src_addr <= m_axi_araddr;
+  end
+
+  a_table_pair_consecutive :
+  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && pair_second_due) ||
+      m_axi_arid == ID_TABLE))
+  else $error("read on ID %0d between the two reads of a block-table pair", m_axi_arid);
 
   // STOPS
   // No K half of a stopped job is allocated from STOP_DELAY cycles after the stop.
@@ -338,13 +390,13 @@ module shr_kvq_reader_checker
     return address >= base && address <= last_beat;
   endfunction
 
-  logic table_ar;
   logic table_hit;
+  logic pair_hit;
 
-  assign table_ar = ar_accept && m_axi_arid == ID_TABLE;
-
+  // The destination read of a pair is the beat of the source read in the same job's table.
   always_comb begin
     table_hit = 1'b0;
+    pair_hit  = 1'b0;
     for (int index = 0; index < OPEN_JOBS; index++) begin
       if (OPEN_W'(index) - open_head < open_count[OPEN_W-1:0] || open_count == (OPEN_W + 1)'(OPEN_JOBS)) begin
         if (open_jobs[index].status == STATUS_OK && (in_table(
@@ -354,6 +406,14 @@ module shr_kvq_reader_checker
             ))) begin
           table_hit = 1'b1;
         end
+        if (open_jobs[index].status == STATUS_OK && in_table(
+                open_jobs[index].src_table, pair_src_addr, open_jobs[index].pages
+            ) && in_table(
+                open_jobs[index].dst_table, m_axi_araddr, open_jobs[index].pages
+            ) && pair_src_addr - open_jobs[index].src_table ==
+                m_axi_araddr - open_jobs[index].dst_table) begin
+          pair_hit = 1'b1;
+        end
       end
     end
   end
@@ -362,6 +422,11 @@ module shr_kvq_reader_checker
   assert property (@(posedge clk) !rst_n || !armed || (!table_ar || table_hit))
   else $error("block-table read at %h outside the open jobs' tables", m_axi_araddr);
 
+  a_table_pair_beat :
+  assert property (@(posedge clk) !rst_n || !armed || (!(table_ar && pair_second_due) || pair_hit))
+  else
+    $error("block-table pair at %h and %h is not one beat of one job", pair_src_addr, m_axi_araddr);
+
   a_table_error_event :
   assert property (@(posedge clk) !rst_n || !armed || (!reader_fe_err_valid || (!reader_fe_err.write && reader_fe_err.resp[1] &&
       reader_fe_err.source inside {RCLASS_SRC_TABLE, RCLASS_DST_TABLE})))
@@ -369,28 +434,252 @@ module shr_kvq_reader_checker
 
   // IDLE
   a_idle_nothing_outstanding :
-  assert property (@(posedge clk) !rst_n || !armed || (!reader_fe_idle || (in_use == '0 && !desc_outstanding && !table_outstanding &&
+  assert property (@(posedge clk) !rst_n || !armed || (!reader_fe_idle || (in_use == '0 && desc_outstanding == '0 && table_outstanding == '0 &&
       !m_axi_arvalid && open_count == '0)))
   else $error("reader idle with work or reads outstanding");
 
-  // The descriptor read takes the front end's address.
-  addr_t desc_address;
-  logic  desc_due;
+  // Descriptor reads go out in request order with the front end's addresses.
+  localparam int unsigned DESC_QUEUE_W = $clog2(DESC_READS);
+
+  addr_t [  DESC_READS-1:0] desc_address;
+  logic  [DESC_QUEUE_W-1:0] desc_write;
+  logic  [DESC_QUEUE_W-1:0] desc_read;
+  logic  [  DESC_QUEUE_W:0] desc_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) desc_due <= 1'b0;
-    else if (desc_accept) desc_due <= 1'b1;
-    else if (ar_accept && m_axi_arid == ID_DESCRIPTOR) desc_due <= 1'b0;
+    if (!rst_n) begin
+      desc_write <= '0;
+      desc_read  <= '0;
+      desc_due   <= '0;
+    end else begin
+      desc_due <= desc_due + (DESC_QUEUE_W + 1)'(desc_accept) - (DESC_QUEUE_W + 1)'(desc_ar);
+      if (desc_accept) desc_write <= desc_write + 1'b1;
+      if (desc_ar) desc_read <= desc_read + 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_accept) desc_address <= fe_reader_desc_addr;
+    if (desc_accept) desc_address[desc_write] <= fe_reader_desc_addr;
   end
 
   a_desc_address :
-  assert property (@(posedge clk) !rst_n || !armed || (!(ar_accept && m_axi_arid == ID_DESCRIPTOR) ||
-      (desc_due && m_axi_araddr == desc_address)))
+  assert property (@(posedge clk) !rst_n || !armed || (!desc_ar ||
+      (desc_due != '0 && m_axi_araddr == desc_address[desc_read])))
   else $error("descriptor read without a request or at another address");
+
+  // PAIR STORE
+  // Each pair taken for the AR channel names its store entry; its two beats return in issue
+  // order and must land in that entry.
+  localparam int unsigned ORDER_W = $clog2(TABLE_PAIRS);
+
+  pair_index_t [TABLE_PAIRS-1:0] issue_entry;
+  logic [ORDER_W-1:0] issue_write;
+  logic [ORDER_W-1:0] issue_read;
+  logic beat_is_dst;
+  logic landed;
+  logic landed_dst;
+  pair_index_t landed_entry;
+  kvq_beat_t landed_beat;
+  logic pair_issue;
+
+  assign pair_issue = table_req_taken && !table_req_second;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_write <= '0;
+      issue_read <= '0;
+      beat_is_dst <= 1'b0;
+      landed <= 1'b0;
+    end else begin
+      if (pair_issue) issue_write <= issue_write + 1'b1;
+      if (buffer_reader_table_valid) begin
+        beat_is_dst <= !beat_is_dst;
+        if (beat_is_dst) issue_read <= issue_read + 1'b1;
+      end
+      landed <= buffer_reader_table_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_issue) issue_entry[issue_write] <= request_entry;
+    if (buffer_reader_table_valid) begin
+      landed_dst   <= beat_is_dst;
+      landed_entry <= issue_entry[issue_read];
+      landed_beat  <= buffer_reader_table;
+    end
+  end
+
+  a_table_beat_entry :
+  assert property (@(posedge clk) !rst_n || !armed || (!landed ||
+      (landed_dst ? dst_data[landed_entry] : src_data[landed_entry]) == landed_beat.data))
+  else $error("block-table beat not written to store entry %0d", landed_entry);
+
+  // A pair is issued for an entry that waits for it, and its destination beat leaves the entry
+  // full, or free when its job closed early.
+  a_table_issue_pending :
+  assert property (@(posedge clk) !rst_n || !armed || (!pair_issue ||
+      pair_state[request_entry] == PAIR_PENDING))
+  else $error("pair issued for store entry %0d, which holds no request", request_entry);
+
+  a_table_landing :
+  assert property (@(posedge clk) !rst_n || !armed || (!(landed && landed_dst) ||
+      (pair_drop[landed_entry] ? pair_state[landed_entry] == PAIR_FREE :
+       pair_state[landed_entry] == PAIR_FULL)))
+  else $error("store entry %0d not full, or not freed when dropped, after its pair", landed_entry);
+
+  // A dropped entry is never held full, keeps its job until freed and never reaches the page
+  // sequencer. An entry changes job only through the free state.
+  pair_state_e [PAIR_ENTRIES-1:0] state_before;
+  logic [PAIR_ENTRIES-1:0] drop_before;
+  job_t [PAIR_ENTRIES-1:0] job_before;
+  logic entry_kept;
+  logic [PAIR_ENTRIES-1:0] entry_steady;
+  logic [PAIR_ENTRIES-1:0] dropped_full;
+  pair_index_t current_index;
+  int unsigned other_entries;
+  int unsigned held_entries;
+
+  always_ff @(posedge clk) begin
+    state_before <= pair_state;
+    drop_before  <= pair_drop;
+    job_before   <= pair_job;
+  end
+
+  always_comb begin
+    other_entries = 0;
+    held_entries  = 0;
+    current_index = '0;
+    for (int entry = 0; entry < PAIR_ENTRIES; entry++) begin
+      dropped_full[entry] = pair_drop[entry] && pair_state[entry] == PAIR_FULL;
+      if (current[entry]) current_index = pair_index_t'(entry);
+      entry_steady[entry] = state_before[entry] == PAIR_FREE || pair_state[entry] == PAIR_FREE ||
+          (pair_job[entry] == job_before[entry] && (pair_drop[entry] || !drop_before[entry]));
+      if (pair_state[entry] != PAIR_FREE) begin
+        held_entries++;
+        if (!head_valid || pair_job[entry] != head_job.job) other_entries++;
+      end
+    end
+    entry_kept = other_entries < PAIR_ENTRIES;
+  end
+
+  a_dropped_not_full :
+  assert property (@(posedge clk) !rst_n || !armed || dropped_full == '0)
+  else $error("a dropped store entry is held full");
+
+  a_entry_steady :
+  assert property (@(posedge clk) !rst_n || !armed || entry_steady == '1)
+  else $error("a store entry changed job or lost its drop while in use");
+
+  a_pair_to_head_only :
+  assert property (@(posedge clk) !rst_n || !armed || (!launch || (head_valid && $onehot(
+      current
+  ) && !pair_drop[current_index] && pair_job[current_index] == head_job.job &&
+      pair_beat[current_index] == head_beat && pair_state[current_index] == PAIR_FULL)))
+  else $error("page launched from a pair that is not the head job's current beat");
+
+  // One entry is always left for the head job's next beat.
+  a_entry_kept_for_head :
+  assert property (@(posedge clk) !rst_n || !armed || entry_kept)
+  else $error("every pair store entry is held by jobs behind the head");
+
+  // JOB OF EACH PAIR
+  // Jobs are numbered in dispatch order and leave the head in that order, so a number tells
+  // a later job from an earlier one with the same tag. Each entry keeps the number of the job
+  // its pair was issued for and the address and pair of each beat that landed in it.
+  localparam int unsigned SEQ_W = OPEN_W + 2;
+
+  logic [SEQ_W-1:0] accept_seq;
+  logic [SEQ_W-1:0] head_seq;
+  logic [JOBS-1:0][SEQ_W-1:0] tag_seq;
+  logic [PAIR_ENTRIES-1:0][SEQ_W-1:0] entry_seq;
+  addr_t [2*TABLE_PAIRS-1:0] read_addr;
+  logic [ORDER_W:0] read_write;
+  logic [ORDER_W:0] read_read;
+  logic [ORDER_W:0] pair_number;
+  logic [TABLE_PAIRS-1:0][ORDER_W:0] issue_number;
+  addr_t [PAIR_ENTRIES-1:0] src_landed_addr;
+  addr_t [PAIR_ENTRIES-1:0] dst_landed_addr;
+  logic [PAIR_ENTRIES-1:0][ORDER_W:0] src_landed_pair;
+  logic [PAIR_ENTRIES-1:0][ORDER_W:0] dst_landed_pair;
+  logic [SEQ_W-1:0] arrival_seq;
+  logic landed_closed;
+  logic [PAIR_ENTRIES-1:0] full_one_pair;
+
+  assign arrival_seq = entry_seq[issue_entry[issue_read]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_seq <= '0;
+      head_seq <= '0;
+      read_write <= '0;
+      read_read <= '0;
+      pair_number <= '0;
+    end else begin
+      if (job_accept) accept_seq <= accept_seq + 1'b1;
+      if (head_pop) head_seq <= head_seq + 1'b1;
+      if (table_ar) read_write <= read_write + 1'b1;
+      if (buffer_reader_table_valid) read_read <= read_read + 1'b1;
+      if (pair_issue) pair_number <= pair_number + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) tag_seq[fe_reader_job.job] <= accept_seq;
+    if (pair_issue) begin
+      entry_seq[request_entry] <= tag_seq[pair_job[request_entry]];
+      issue_number[issue_write] <= pair_number;
+    end
+    if (table_ar) read_addr[read_write] <= m_axi_araddr;
+    if (buffer_reader_table_valid) begin
+      if (beat_is_dst) begin
+        dst_landed_addr[issue_entry[issue_read]] <= read_addr[read_read];
+        dst_landed_pair[issue_entry[issue_read]] <= issue_number[issue_read];
+      end else begin
+        src_landed_addr[issue_entry[issue_read]] <= read_addr[read_read];
+        src_landed_pair[issue_entry[issue_read]] <= issue_number[issue_read];
+      end
+      landed_closed <= arrival_seq - head_seq >= accept_seq - head_seq ||
+          (arrival_seq == head_seq && head_closing);
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < PAIR_ENTRIES; entry++) begin
+      full_one_pair[entry] = pair_state[entry] != PAIR_FULL ||
+          src_landed_pair[entry] == dst_landed_pair[entry];
+    end
+  end
+
+  // A pair of a job that closed, or is closing as its last beat lands, is freed at once.
+  a_dropped_pair_freed :
+  assert property (@(posedge clk) !rst_n || !armed || (!(landed && landed_dst) ||
+      pair_state[landed_entry] == (landed_closed ? PAIR_FREE : PAIR_FULL)))
+  else $error("store entry %0d of a closed job kept after its pair landed", landed_entry);
+
+  // A full entry holds the two beats of one pair.
+  a_full_entry_one_pair :
+  assert property (@(posedge clk) !rst_n || !armed || full_one_pair == '1)
+  else $error("a full store entry holds beats of two pairs");
+
+  // The page sequencer launches only from a pair read for its own head job, at the head's
+  // beat of both tables, whatever tags earlier jobs had.
+  a_pair_of_head_job :
+  assert property (@(posedge clk) !rst_n || !armed || (!launch ||
+      (entry_seq[current_index] == head_seq &&
+       src_landed_addr[current_index] == head_job.src_table + ADDR_W'({head_beat, 6'b0}) &&
+       dst_landed_addr[current_index] == head_job.dst_table + ADDR_W'({head_beat, 6'b0}))))
+  else $error("page launched from a pair not read for the head job's current beat");
+
+  // COVER
+  c_desc_reads_eight :
+  cover property (@(posedge clk) rst_n && armed && desc_outstanding == DESC_COUNT_W'(DESC_READS));
+
+  c_table_pairs_four :
+  cover property (@(posedge clk) rst_n && armed &&
+      table_outstanding == TABLE_COUNT_W'(2 * TABLE_PAIRS));
+
+  c_pair_store_full :
+  cover property (@(posedge clk) rst_n && armed && held_entries == PAIR_ENTRIES);
 
 endmodule
 
@@ -414,6 +703,7 @@ bind shr_kvq_reader shr_kvq_reader_checker u_reader_checker (
     .reader_fe_job_ready      (reader_fe_job_ready),
     .fe_reader_job            (fe_reader_job),
     .buffer_reader_table_valid(buffer_reader_table_valid),
+    .buffer_reader_table      (buffer_reader_table),
     .reader_buffer_alloc_valid(reader_buffer_alloc_valid),
     .reader_buffer_alloc_slot (reader_buffer_alloc_slot),
     .reader_buffer_alloc      (reader_buffer_alloc),
@@ -424,5 +714,21 @@ bind shr_kvq_reader shr_kvq_reader_checker u_reader_checker (
     .writer_reader_stop_job   (writer_reader_stop_job),
     .reader_fe_err_valid      (reader_fe_err_valid),
     .reader_fe_err            (reader_fe_err),
-    .reader_fe_idle           (reader_fe_idle)
+    .reader_fe_idle           (reader_fe_idle),
+    .table_req_taken          (table_req_taken),
+    .table_req_second         (table_req_second),
+    .request_entry            (u_table.request_entry),
+    .pair_state               (u_table.pair_state),
+    .pair_drop                (u_table.pair_drop),
+    .pair_job                 (u_table.pair_job),
+    .pair_beat                (u_table.pair_beat),
+    .src_data                 (u_table.src_data),
+    .dst_data                 (u_table.dst_data),
+    .current                  (u_table.current),
+    .head_valid               (head_valid),
+    .head_job                 (head_job),
+    .head_beat                (head_beat),
+    .head_pop                 (head_pop),
+    .head_closing             (head_closing),
+    .launch                   (u_pages.launch)
 );

@@ -1,4 +1,4 @@
-// Page reader: jobs in order, block-table lookahead, half-slot allocation and every AR.
+// Page reader: jobs in order, block-table queue, half-slot allocation and every AR.
 module shr_kvq_reader
   import shr_kvq_pkg::*;
   import shr_kvq_reader_pkg::*;
@@ -34,6 +34,7 @@ module shr_kvq_reader
     output slot_entry_t reader_buffer_alloc,
     input  logic        buffer_reader_stop_valid,
     input  job_t        buffer_reader_stop_job,
+    input  logic        buffer_reader_marker_free,  // an end marker left the buffer's queue
 
     // QUANTIZER AND WRITER
     input logic quant_reader_free,
@@ -47,28 +48,32 @@ module shr_kvq_reader
 );
 
   // DESCRIPTOR READS
-  // ID 64 is reused only after its beat has returned, so one descriptor read is out at a time.
-  logic  desc_pending;
-  logic  desc_outstanding;
+  // The front end holds a buffer entry for every read it requests, so the reader keeps one
+  // request register and counts the reads outstanding on ID 64 only for its idle flag.
+  localparam int unsigned DESC_COUNT_W = $clog2(DESC_READS + 1);
+
+  logic desc_pending;
+  logic [DESC_COUNT_W-1:0] desc_outstanding;
   addr_t desc_addr;
-  logic  desc_accept;
-  logic  desc_taken;
-  logic  desc_pending_next;
-  logic  desc_outstanding_next;
+  logic desc_accept;
+  logic desc_taken;
+  logic desc_pending_next;
+  logic [DESC_COUNT_W-1:0] desc_outstanding_next;
 
   assign desc_accept = fe_reader_desc_valid && reader_fe_desc_ready;
   assign desc_pending_next = (desc_pending && !desc_taken) || desc_accept;
-  assign desc_outstanding_next = (desc_outstanding && !buffer_fe_desc_valid) || desc_taken;
+  assign desc_outstanding_next = desc_outstanding + DESC_COUNT_W'(desc_taken) -
+      DESC_COUNT_W'(buffer_fe_desc_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_pending <= 1'b0;
-      desc_outstanding <= 1'b0;
+      desc_outstanding <= '0;
       reader_fe_desc_ready <= 1'b0;
     end else begin
       desc_pending <= desc_pending_next;
       desc_outstanding <= desc_outstanding_next;
-      reader_fe_desc_ready <= !desc_pending_next && !desc_outstanding_next;
+      reader_fe_desc_ready <= !desc_pending_next;
     end
   end
 
@@ -101,6 +106,7 @@ module shr_kvq_reader
   kvq_job_t head_job;
   logic head_pop;
   logic head_closing;
+  table_beat_t head_beat;
   logic head_tables_busy;
   logic pair_valid;
   data_t pair_src_data;
@@ -109,6 +115,7 @@ module shr_kvq_reader
   resp_t pair_dst_resp;
   logic pair_pop;
   logic table_req_valid;
+  logic table_req_second;
   addr_t table_req_addr;
   logic table_req_taken;
   logic table_idle;
@@ -123,6 +130,7 @@ module shr_kvq_reader
       .head_job                 (head_job),
       .head_pop                 (head_pop),
       .head_closing             (head_closing),
+      .head_beat                (head_beat),
       .head_tables_busy         (head_tables_busy),
       .pair_valid               (pair_valid),
       .pair_src_data            (pair_src_data),
@@ -131,6 +139,7 @@ module shr_kvq_reader
       .pair_dst_resp            (pair_dst_resp),
       .pair_pop                 (pair_pop),
       .table_req_valid          (table_req_valid),
+      .table_req_second         (table_req_second),
       .table_req_addr           (table_req_addr),
       .table_req_taken          (table_req_taken),
       .buffer_reader_table_valid(buffer_reader_table_valid),
@@ -153,6 +162,7 @@ module shr_kvq_reader
       .head_job        (head_job),
       .head_pop        (head_pop),
       .head_closing    (head_closing),
+      .head_beat       (head_beat),
       .head_tables_busy(head_tables_busy),
       .head_stopped    (stopped[head_job.job]),
       .pair_valid      (pair_valid),
@@ -185,6 +195,7 @@ module shr_kvq_reader
       .reader_buffer_alloc_slot (reader_buffer_alloc_slot),
       .reader_buffer_alloc      (reader_buffer_alloc),
       .quant_reader_free        (quant_reader_free),
+      .buffer_reader_marker_free(buffer_reader_marker_free),
       .page_req_valid           (page_req_valid),
       .page_req_id              (page_req_id),
       .page_req_addr            (page_req_addr),
@@ -194,36 +205,39 @@ module shr_kvq_reader
 
   // AR CHANNEL
   shr_kvq_reader_arb u_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .desc_req_valid (desc_pending),
-      .desc_req_addr  (desc_addr),
-      .desc_req_taken (desc_taken),
-      .table_req_valid(table_req_valid),
-      .table_req_addr (table_req_addr),
-      .table_req_taken(table_req_taken),
-      .page_req_valid (page_req_valid),
-      .page_req_id    (page_req_id),
-      .page_req_addr  (page_req_addr),
-      .page_req_taken (page_req_taken),
-      .m_axi_arid     (m_axi_arid),
-      .m_axi_araddr   (m_axi_araddr),
-      .m_axi_arlen    (m_axi_arlen),
-      .m_axi_arsize   (m_axi_arsize),
-      .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arcache  (m_axi_arcache),
-      .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arvalid  (m_axi_arvalid),
-      .m_axi_arready  (m_axi_arready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc_req_valid  (desc_pending),
+      .desc_req_addr   (desc_addr),
+      .desc_req_taken  (desc_taken),
+      .table_req_valid (table_req_valid),
+      .table_req_second(table_req_second),
+      .table_req_addr  (table_req_addr),
+      .table_req_taken (table_req_taken),
+      .page_req_valid  (page_req_valid),
+      .page_req_id     (page_req_id),
+      .page_req_addr   (page_req_addr),
+      .page_req_taken  (page_req_taken),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready)
   );
 
   // IDLE
+  // The descriptor count is taken after this cycle's returning beat, so that the flag adds no
+  // edge to the clock stop after the last descriptor beat of a halt.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_fe_idle <= 1'b1;
     end else begin
       reader_fe_idle <= table_idle && pages_idle && issue_idle && !m_axi_arvalid &&
-          !desc_pending && !desc_outstanding && !fe_reader_job_valid && !fe_reader_desc_valid;
+          !desc_pending && desc_outstanding_next == '0 && !fe_reader_job_valid && !fe_reader_desc_valid;
     end
   end
 

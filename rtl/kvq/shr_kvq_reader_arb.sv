@@ -10,6 +10,7 @@ module shr_kvq_reader_arb
     input  addr_t desc_req_addr,
     output logic  desc_req_taken,
     input  logic  table_req_valid,
+    input  logic  table_req_second,  // destination read of a block-table pair
     input  addr_t table_req_addr,
     output logic  table_req_taken,
     input  logic  page_req_valid,
@@ -30,11 +31,15 @@ module shr_kvq_reader_arb
 );
 
   // Descriptor and block-table reads are rare and go first; page reads never wait long on them.
+  // The second read of a block-table pair goes ahead of everything, so the two reads of a
+  // pair take consecutive AR handshakes.
   logic load;
+  logic pair_second;
 
   assign load = !m_axi_arvalid || m_axi_arready;
-  assign desc_req_taken = load && desc_req_valid;
-  assign table_req_taken = load && table_req_valid && !desc_req_valid;
+  assign pair_second = table_req_valid && table_req_second;
+  assign desc_req_taken = load && desc_req_valid && !pair_second;
+  assign table_req_taken = load && table_req_valid && (pair_second || !desc_req_valid);
   assign page_req_taken = load && page_req_valid && !desc_req_valid && !table_req_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,13 +51,13 @@ module shr_kvq_reader_arb
   end
 
   always_ff @(posedge clk) begin
-    if (desc_req_taken) begin
-      m_axi_arid   <= ID_DESCRIPTOR;
-      m_axi_araddr <= desc_req_addr;
-      m_axi_arlen  <= 8'd0;
-    end else if (table_req_taken) begin
+    if (table_req_taken) begin
       m_axi_arid   <= ID_TABLE;
       m_axi_araddr <= table_req_addr;
+      m_axi_arlen  <= 8'd0;
+    end else if (desc_req_taken) begin
+      m_axi_arid   <= ID_DESCRIPTOR;
+      m_axi_araddr <= desc_req_addr;
       m_axi_arlen  <= 8'd0;
     end else if (page_req_taken) begin
       m_axi_arid   <= page_req_id;

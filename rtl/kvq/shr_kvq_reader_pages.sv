@@ -9,15 +9,16 @@ module shr_kvq_reader_pages
     input logic rst_n,
 
     // HEAD JOB
-    // The block-table addresses of the job are the lookahead's.
+    // The block-table addresses of the job are the table queue's.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     head_valid,
-    input  kvq_job_t head_job,
+    input  logic        head_valid,
+    input  kvq_job_t    head_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     head_pop,
-    output logic     head_closing,
-    input  logic     head_tables_busy,
-    input  logic     head_stopped,
+    output logic        head_pop,
+    output logic        head_closing,
+    output table_beat_t head_beat,         // beat of the next page to launch
+    input  logic        head_tables_busy,
+    input  logic        head_stopped,
 
     // HEAD BEAT PAIR
     input  logic  pair_valid,
@@ -69,6 +70,7 @@ module shr_kvq_reader_pages
   assign launch = head_clean && !launch_done && !failing && !head_stopped && pair_valid &&
       COUNT_W'(in_flight) + record_count < COUNT_W'(DEPTH);
   assign pair_pop = launch && (launch_page[3:0] == 4'hF || launch_last);
+  assign head_beat = launch_page[PAGES_W-1:4];
 
   // ENTRY OF THE PAGE
   logic valid_s0;
