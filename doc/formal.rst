@@ -11,10 +11,11 @@ specification expects and compares the design with it in immediate
 assertions, because the proof tools take no SVA sequences.
 
 ``make formal`` runs every proof, four at a time, and prints each proof's
-engine, mode, depth and run time. A proof that fails, times out (300 seconds)
-or ends undecided fails the target, and so does a cover statement that is not
-reached. Reset is held in the first cycle only, so the unbounded proofs cover
-every state reachable from reset and the bounded ones every state reachable
+engine, mode, depth and run time. A proof that fails, times out (300
+seconds, twice that for ``kvq_frontend_jobs``) or ends undecided fails the
+target, and so does a cover statement that is not reached. Reset is held in
+the first cycle only, so the unbounded proofs cover every state reachable from
+reset and the bounded ones every state reachable
 within their depth. The heap check starts instead from a set of states that
 contains the reset state, as described under Heap.
 
@@ -148,7 +149,11 @@ validation, and a B response only for a record beat already sent.
 The proof is by k-induction, so the model also states how the table's
 pointers and counts match it (take, record and retire pointers, the job and
 unwritten counts, and each tag's state, done and valid flags). These
-strengthening assertions are proved with the rest.
+strengthening assertions are proved with the rest. The tag model and these
+assertions sit in ``shr_jobs_formal_model``, which both front ends' harnesses
+instantiate, with a parameter for a tag that frees at the record's issue (the
+quantizer) or at its answer (the engine), as the pointers themselves are one
+common module.
 
 Read issue and the reorder buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -393,9 +398,10 @@ quantizer's RTL.
      - Run time
    * - ``kvq_buffer``
      - ``shr_kvq_buffer``
-     - shipped size (8 half-slots of 64 words), one slot followed
-     - smtbmc with yices, k-induction of depth 4
-     - 108 s
+     - shipped size (8 half-slots of 64 words, 8 end markers), one slot and
+       one marker followed
+     - smtbmc with bitwuzla, k-induction of depth 6
+     - 74 s
    * - ``kvq_reader_ring``
      - ``shr_kvq_reader_issue``
      - shipped size (8 half-slots)
@@ -408,9 +414,9 @@ quantizer's RTL.
      - 11 s
    * - ``kvq_frontend_jobs``
      - ``shr_kvq_frontend``, whole
-     - shipped size (4 job tags)
-     - smtbmc with yices, k-induction of depth 12
-     - 58 s
+     - shipped size (8 job tags)
+     - smtbmc with yices, k-induction of depth 14
+     - 92 s
    * - ``kvq_writer_jobs``
      - ``shr_kvq_writer``
      - 4 track entries, other queues shipped
@@ -424,9 +430,11 @@ quantizer's RTL.
 
 Run times are wall-clock seconds of one ``make formal`` with all sixteen
 proofs sharing four cores, on a machine with a load average of about 70 on
-8 cores, so they are upper figures. That run took 163 seconds in all. A
-quantizer proof that fails, times out or ends undecided fails the target like
-any other. The two writer proofs were run again after the retire fix below,
+8 cores, so they are upper figures. That run took 163 seconds in all. The
+``kvq_buffer`` time is from a run of that proof alone, after the end markers
+moved out of the half-slots. With yices its induction step did not finish in
+ten minutes, so it runs on bitwuzla. A quantizer proof that fails, times out
+or ends undecided fails the target like any other. The two writer proofs were run again after the retire fix below,
 on a lighter machine (65 and 13 seconds).
 
 Page buffer
@@ -434,8 +442,9 @@ Page buffer
 
 The harness drives the R channel, the allocations and the drain reads within
 the rules of the reader and the quantizer: slots are allocated in ring order
-and only when not open, page beats go only to open data halves with at most
-eight beats for each burst, and the quantizer reads only slots it has taken.
+and only when not open, end markers come at any time while fewer than eight
+are queued, page beats go only to open halves with at most eight beats for
+each burst, and the quantizer reads only slots it has taken.
 The buffer's outputs other than the ring head are left open, so the data path
 and the macros fall out of the proof. The harness follows one half-slot,
 chosen freely and held from reset, and counts the beats of each of its eight
@@ -445,14 +454,23 @@ bursts. It proves that:
   once, at word burst × 8 plus its beat count within the burst, and no other
   write lands in the slot;
 * the slot's complete flag rises exactly four cycles after its 64th landing,
-  that is once the beat has passed the maximum pipeline, or one cycle after
-  an end marker is allocated, and at no other time;
-* the ring head is offered in ring order, allocated and complete, and a data
-  half only with all 64 words landed.
+  that is once the beat has passed the maximum pipeline, and at no other
+  time;
+* the ring head is offered in ring order, allocated and complete, and a half
+  only with all 64 words landed;
+* the slots held are the halves allocated less those handed over, and an end
+  marker changes neither;
+* the marker queue holds every marker placed and not handed over, never more
+  than eight, in ring order;
+* a marker is offered only once every half allocated ahead of it has been
+  handed over, a half is never offered while the oldest marker is due, and a
+  followed marker, chosen freely at its allocation, leaves after the markers
+  queued ahead of it with its own job, page and status.
 
 Because the followed slot is any slot, this holds for all eight. For the
 induction the harness also ties the buffer's ring pointer, allocated flags,
-arrival count, beat counts per ID and pipeline stages to its model.
+arrival count, beat counts per ID, pipeline stages, half counts and marker
+queue to its model.
 
 Half-slot ring
 ~~~~~~~~~~~~~~
@@ -460,17 +478,22 @@ Half-slot ring
 Each side of the ring has its own proof, which assumes at its ports what the
 other proofs show:
 
-* ``kvq_reader_ring`` gets free page records and slot releases. A release
-  comes only for a held slot, oldest first, and never for the half whose
-  bursts are still being issued. It proves that slots are allocated in ring
+* ``kvq_reader_ring`` gets free page records, slot releases and marker
+  releases. A release comes only for a held slot, oldest first, and never
+  for the half whose bursts are still being issued, and a marker release
+  only for a placed marker. It proves that slots are allocated in ring
   order and only while fewer than eight are held, so never before the last
-  holder has released the slot, and that page reads go to the half just
-  allocated, bursts 0 to 7 once each and none for an end marker.
-* ``kvq_quant_ring`` gets a buffer that offers halves in ring order, holds an
-  offer until it is taken, offers no more than eight unreleased halves and
-  returns each drain read two cycles later. The writer's readies are free. It
-  proves that every release names a held half and that every drain read names
-  a half taken and not yet released. For the induction the held halves are
+  holder has released the slot, that the slot count is the halves allocated
+  less those freed, that each end record places exactly one marker, which
+  takes no slot, and never more than eight at once, and that page reads go
+  to the half just allocated, bursts 0 to 7 once each, whatever stops the
+  job after the allocation.
+* ``kvq_quant_ring`` gets a buffer that offers halves in ring order with end
+  markers between them, holds an offer until it is taken, offers no more
+  than eight unreleased halves and returns each drain read two cycles later.
+  The writer's readies are free. It proves that every release names a held
+  half, that a marker releases no slot and that every drain read names a
+  half taken and not yet released. For the induction the held halves are
   counted as the one waiting, the one draining and the last items of earlier
   halves still in the read pipeline.
 
@@ -485,11 +508,15 @@ Job order
 
 ``kvq_frontend_jobs`` binds a property module into the whole front end, whose
 ports are free. Done reports are assumed to come once for each dispatched
-job, in dispatch order, and a completion B only for a record already sent. It
-proves that a tag is taken only when free, that jobs are dispatched in take
+job, in dispatch order, and a completion B only for a record already sent,
+with at most four records taken by the writer and not answered, each B
+returning the tag of the oldest. It proves that a tag is taken only when
+free, which is from its record's issue, that jobs are dispatched in take
 order once each, that records are issued in take order once each and only
-for jobs reported done, and that every record sent carries the descriptor
-index of its own job. The pointers, counts and per-tag flags of the job table
+for jobs reported done, that every record sent carries the descriptor index
+and tag of its own job, and that the answer pointer names the tag each B
+returns. Its depth is 14 because the deliberate fault needs a ninth take,
+and ``dv/formal/run.py`` gives it twice the usual time. The pointers, counts and per-tag flags of the job table
 are tied to the model for the induction.
 
 ``kvq_writer_jobs`` gets a header stream that holds each offer until it is
@@ -536,7 +563,9 @@ Assertions in simulation
      - ``shr_kvq_buffer_checker``
      - ``a_landing_place``, ``a_landing_once``, ``a_complete_at_last_beat``,
        ``a_complete_means_landed``, ``a_head_in_ring_order``,
-       ``a_head_complete``
+       ``a_head_complete``, ``a_slot_count``, ``a_marker_in_ring_order``,
+       ``a_half_after_due_marker``, ``a_marker_frees_no_slot``,
+       ``a_marker_queue_bound``, ``a_marker_queue_no_overflow``
    * - ``kvq_reader_ring``
      - ``shr_kvq_reader_checker``
      - ``a_alloc_ring_order``, ``a_alloc_free_slot``, ``a_free_in_use``,
@@ -545,11 +574,14 @@ Assertions in simulation
      - ``shr_kvq_quant_checker``, ``shr_kvq_buffer_checker``
      - ``drain_of_held_slot``, ``frees_follow_takes``,
        ``at_most_eight_slots_held``, ``halves_in_ring_order``,
+       ``marker_frees_no_slot``, ``ends_follow_markers``,
        ``a_drain_only_handed``
    * - ``kvq_frontend_jobs``
      - ``shr_kvq_frontend_checker``
-     - ``record_after_done``, ``record_b_expected`` and the job-order checks
-       of tags, dispatch, retirement and records against the take order
+     - ``record_after_done``, ``record_b_expected``, ``records_counted``,
+       ``tag_free_at_take``, ``tag_held_at_issue``, ``tags_counted`` and the
+       job-order checks of tags, dispatch, retirement, records and returned
+       record tags against the take order
    * - ``kvq_writer_jobs``
      - ``shr_kvq_writer_checker``
      - ``jobs_retire_in_order``, ``done_after_end_header``,
@@ -573,17 +605,18 @@ deliberate test faults, never applied to the design.
      - Fault
      - Failing assertion
    * - ``kvq_buffer``
-     - Every half is complete from its allocation, like an end marker
-     - Half complete without its 64th landing, step 2
+     - An end marker is offered before the halves allocated ahead of it have
+       gone
+     - Marker offered with halves still ahead of it, step 4
    * - ``kvq_reader_ring``
      - A half-slot is allocated with all eight in use
-     - Slot allocated with eight held, step 10
+     - Slot allocated with eight held, step 81
    * - ``kvq_quant_ring``
      - A slot is released when its first word arrives instead of its last
      - Held halves no longer match the drain pipeline, step 8
    * - ``kvq_frontend_jobs``
-     - The take allows a fifth job, into the tag of the oldest one
-     - Tag taken while not free, step 8
+     - The take allows a ninth job, into the tag of the oldest one
+     - Tag taken while not free, step 12
    * - ``kvq_writer_jobs``
      - A job retires without waiting for the bursts ahead of its end
      - Done report before those bursts are answered, step 6

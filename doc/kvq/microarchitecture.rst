@@ -38,7 +38,7 @@ Units
      - APB registers, descriptor fetch and validation, job table, completion
        ring, interrupt, error capture, counters, clock-enable controller
    * - ``shr_kvq_reader``
-     - Job dispatch, block-table lookahead, frame addresses and the address
+     - Job queue, block-table queue, frame addresses and the address
        fault check, half-slot allocation, end markers, the AR channel for
        every read
    * - ``shr_kvq_buffer``
@@ -64,9 +64,9 @@ Front end and reader
 
 * ``fe_reader_desc_valid`` / ``reader_fe_desc_ready`` / ``fe_reader_desc_addr``:
   one descriptor read (one beat, ID 64). The front end requests a read only
-  when it has room for the beat. The reader also watches
-  ``buffer_fe_desc_valid`` and holds its ready low from a request until that
-  beat has returned, since ID 64 is reused only after its beat.
+  when it has reserved room for the beat, so up to eight can be outstanding.
+  The reader counts them, from its AR to ``buffer_fe_desc_valid``, only for
+  its idle flag.
 * ``fe_reader_job_valid`` / ``reader_fe_job_ready`` / ``fe_reader_job``
   (``kvq_job_t``): dispatch in job order. A job with a nonzero validation
   status issues no read and becomes an end marker with that status and page 0.
@@ -77,8 +77,10 @@ Page buffer and reader
 * ``reader_buffer_alloc_valid``, ``reader_buffer_alloc_slot`` and
   ``reader_buffer_alloc`` (``slot_entry_t``): the reader allocates the next
   half-slot of the ring and gives its entry before the slot's first AR. An
-  end marker takes a slot like a half and has no reads. The buffer needs no
-  ready, because the reader allocates only a free slot.
+  end marker comes on the same interface with kind ``HALF_END``, takes no
+  slot and has no reads. The buffer needs no ready, because the reader
+  allocates only a free slot and places a marker only while the buffer's
+  queue of ``JOBS`` markers has room.
 * ``buffer_reader_table_valid`` / ``buffer_reader_table``: block-table beats
   (ID 65) in issue order. The reader issues a table read only when it has room
   for the beat.
@@ -88,6 +90,8 @@ Page buffer and reader
   half carries its own error).
 * ``quant_reader_free``: one pulse for each slot whose drain has ended, in
   ring order. The slot can then be allocated again.
+* ``buffer_reader_marker_free``: one pulse for each end marker handed to the
+  quantizer. The reader counts markers from placement to this pulse.
 
 Page buffer and front end
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -100,8 +104,10 @@ Page buffer and quantizer
 
 * ``buffer_quant_half_valid`` / ``quant_buffer_half_ready`` /
   ``buffer_quant_half`` (``half_ready_t``): the slot at the head of the ring,
-  once complete. A half is complete when its 64th beat has passed the maximum
-  pipeline. An end marker is complete at once. The transfer moves the head.
+  once complete, or an end marker once every half allocated ahead of it has
+  been handed over. A half is complete when its 64th beat has passed the
+  maximum pipeline. The transfer of a half moves the head, and that of a
+  marker does not.
 * ``quant_buffer_read_valid``, ``quant_buffer_read_slot`` and
   ``quant_buffer_read_word``: a drain read of one word of a complete slot.
   ``buffer_quant_read_valid`` and ``buffer_quant_read_data`` return it
@@ -130,7 +136,8 @@ Writer, reader and front end
 * ``fe_writer_comp_valid`` / ``writer_fe_comp_ready`` / ``fe_writer_comp``
   (``completion_t``): a completion record, written as a one-beat burst on ID 0
   between frame bursts. ``writer_fe_comp_b_valid`` and
-  ``writer_fe_comp_b_resp`` return its response.
+  ``writer_fe_comp_b_resp`` return its response, with the record's
+  ``comp_tag_t`` on ``writer_fe_comp_b_tag``.
 
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -139,8 +146,8 @@ Status and counters
   (``err_event_t``) with their valid bits: one event per failing response,
   for the capture registers. The reader reports block-table reads, the buffer
   page reads (with the address of the burst) and the writer writes.
-* ``buffer_fe_read_beat``, ``writer_fe_write_beat`` and
-  ``writer_fe_page_done``: one-cycle pulses for the counters.
+* ``buffer_fe_read_beat`` and ``writer_fe_write_beat``: one-cycle pulses for
+  the counters.
 * ``reader_fe_idle``, ``buffer_fe_idle``, ``quant_fe_idle`` and
   ``writer_fe_idle``: the unit holds no work and has no read, W beat or B
   outstanding. The front end stops the unit clocks only with all four high,

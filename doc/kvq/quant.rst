@@ -40,6 +40,11 @@ give one item with no read. Items pass through a delay line of
 slot (after word 63, or at once for a half with no reads) leaves in ring
 order.
 
+End markers come on the same interface as halves, with kind ``HALF_END``, in
+their place in ring order. A marker holds no slot, so its item gives no free
+pulse and its slot field is not used. It leaves as the job's end header
+(``WHDR_END``).
+
 Reads are issued against credits, never against the state of later stages.
 A beat credit is taken with every odd word and six with word 63 of V (its own
 beat and the trailer), and a header credit with word 0 and with word 63 of V

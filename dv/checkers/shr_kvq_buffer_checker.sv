@@ -1,4 +1,4 @@
-// Assertions on the quantizer's page buffer: routing, landing, completion, head and drain.
+// Assertions on the quantizer's page buffer: routing, landing, completion, head, markers and drain.
 module shr_kvq_buffer_checker
   import shr_kvq_pkg::*;
 (
@@ -17,6 +17,7 @@ module shr_kvq_buffer_checker
     input logic        buffer_reader_table_valid,
     input logic        buffer_reader_stop_valid,
     input job_t        buffer_reader_stop_job,
+    input logic        buffer_reader_marker_free,
     input logic        buffer_fe_desc_valid,
     input logic        buffer_fe_err_valid,
     input err_event_t  buffer_fe_err,
@@ -31,11 +32,13 @@ module shr_kvq_buffer_checker
     input logic        buffer_quant_read_valid,
 
     // Landing writes and chip enables inside the unit
-    input logic                   write_valid,
-    input slot_t                  write_slot,
-    input word_t                  write_word,
-    input logic  [HALF_SLOTS-1:0] slot_enable,
-    input logic  [HALF_SLOTS-1:0] complete
+    input logic                       write_valid,
+    input slot_t                      write_slot,
+    input word_t                      write_word,
+    input logic  [    HALF_SLOTS-1:0] slot_enable,
+    input logic  [    HALF_SLOTS-1:0] complete,
+    input logic  [    HALF_SLOTS-1:0] allocated_slots,
+    input logic  [$clog2(JOBS+1)-1:0] marker_count
 );
 
   localparam int unsigned PAGE_IDS = HALF_SLOTS * HALF_BURSTS;
@@ -44,6 +47,7 @@ module shr_kvq_buffer_checker
   localparam int unsigned LANDING_DELAY = 2;  // R handshake to landing write
   localparam int unsigned MERGE_DELAY = 4;  // landing write to the complete flag
   localparam int unsigned MAG_W = 15;
+  localparam int unsigned MARKER_MODEL = 2 * JOBS;  // room to see an overflow
 
   // Properties start two edges after reset, so that every helper flop holds a real cycle.
   // Each is one expression on the clock edge, the form the proof tool reads.
@@ -62,11 +66,21 @@ module shr_kvq_buffer_checker
   logic  page_beat;
   slot_t beat_slot;
   logic  head_transfer;
+  logic  offer_is_marker;
+  logic  half_transfer;
+  logic  marker_transfer;
+  logic  alloc_marker;
+  logic  alloc_half;
 
   assign r_accept = m_axi_rvalid && m_axi_rready;
   assign page_beat = r_accept && !m_axi_rid[ID_W-1];
   assign beat_slot = m_axi_rid[BURST_W+:SLOT_W];
   assign head_transfer = buffer_quant_half_valid && quant_buffer_half_ready;
+  assign offer_is_marker = buffer_quant_half.entry.kind == HALF_END;
+  assign half_transfer = head_transfer && !offer_is_marker;
+  assign marker_transfer = head_transfer && offer_is_marker;
+  assign alloc_marker = reader_buffer_alloc_valid && reader_buffer_alloc.kind == HALF_END;
+  assign alloc_half = reader_buffer_alloc_valid && !alloc_marker;
 
   // R CHANNEL AND ROUTING
   logic [LANDING_DELAY-1:0] desc_history;
@@ -120,40 +134,133 @@ module shr_kvq_buffer_checker
 
   // SLOT OWNERSHIP
   // allocated: from the reader's allocation to the head transfer; handed: from the head
-  // transfer to the next allocation, while the quantizer drains the slot.
+  // transfer to the next allocation, while the quantizer drains the slot. End markers take no
+  // slot.
   logic [HALF_SLOTS-1:0] allocated;
   logic [HALF_SLOTS-1:0] handed;
-  logic [HALF_SLOTS-1:0] end_marker;
   slot_t head;
   slot_entry_t [HALF_SLOTS-1:0] entries;
+  int halves_allocated;
+  int halves_handed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated <= '0;
       handed <= '0;
-      end_marker <= '0;
       head <= '0;
+      halves_allocated <= 0;
+      halves_handed <= 0;
     end else begin
-      if (head_transfer) begin
+      if (half_transfer) begin
         allocated[buffer_quant_half.slot] <= 1'b0;
         handed[buffer_quant_half.slot] <= 1'b1;
         head <= head + 1'b1;
+        halves_handed <= halves_handed + 1;
       end
-      if (reader_buffer_alloc_valid) begin
+      if (alloc_half) begin
         allocated[reader_buffer_alloc_slot] <= 1'b1;
         handed[reader_buffer_alloc_slot] <= 1'b0;
-        end_marker[reader_buffer_alloc_slot] <= reader_buffer_alloc.kind == HALF_END;
+        halves_allocated <= halves_allocated + 1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (reader_buffer_alloc_valid) entries[reader_buffer_alloc_slot] <= reader_buffer_alloc;
+    if (alloc_half) entries[reader_buffer_alloc_slot] <= reader_buffer_alloc;
   end
 
   a_alloc_free_slot :
-  assert property (@(posedge clk) !rst_n || !armed || (!reader_buffer_alloc_valid || !allocated[reader_buffer_alloc_slot]))
+  assert property (@(posedge clk) !rst_n || !armed || (!alloc_half || !allocated[reader_buffer_alloc_slot]))
   else $error("slot %0d allocated again before its head transfer", reader_buffer_alloc_slot);
+
+  a_slot_count :
+  assert property (@(posedge clk) !rst_n || !armed || ($countones(
+      allocated_slots
+  ) == halves_allocated - halves_handed && allocated_slots == allocated))
+  else
+    $error(
+        "%0d slots held, not %0d halves allocated minus %0d handed",
+        $countones(
+            allocated_slots
+        ),
+        halves_allocated,
+        halves_handed
+    );
+
+  // END MARKERS
+  // Each marker is queued here with the count of halves allocated ahead of it. It must leave
+  // in allocation order, exactly when every one of those halves has been handed over, and
+  // ahead of any later half.
+  slot_entry_t [MARKER_MODEL-1:0] marker_entries;
+  int marker_seq[MARKER_MODEL];
+  int markers_placed;
+  int markers_passed;
+  int marker_head;
+  logic marker_due;
+  logic marker_transfer_before;
+
+  assign marker_head = markers_passed % MARKER_MODEL;
+  assign marker_due  = markers_placed > markers_passed && marker_seq[marker_head] == halves_handed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      markers_placed <= 0;
+      markers_passed <= 0;
+      marker_transfer_before <= 1'b0;
+    end else begin
+      if (alloc_marker) begin
+        marker_entries[markers_placed%MARKER_MODEL] <= reader_buffer_alloc;
+        marker_seq[markers_placed%MARKER_MODEL] <= halves_allocated;
+        markers_placed <= markers_placed + 1;
+      end
+      if (marker_transfer) markers_passed <= markers_passed + 1;
+      marker_transfer_before <= marker_transfer;
+    end
+  end
+
+  a_marker_in_ring_order :
+  assert property (@(posedge clk) !rst_n || !armed || (!(buffer_quant_half_valid && offer_is_marker) || (marker_due &&
+      buffer_quant_half.entry.job == marker_entries[marker_head].job &&
+      buffer_quant_half.entry.page == marker_entries[marker_head].page &&
+      buffer_quant_half.entry.format == marker_entries[marker_head].format &&
+      buffer_quant_half.entry.dst_frame == marker_entries[marker_head].dst_frame &&
+      buffer_quant_half.entry.status == marker_entries[marker_head].status &&
+      !buffer_quant_half.error)))
+  else $error("end marker offered out of ring order or with the wrong fields");
+
+  a_half_after_due_marker :
+  assert property (@(posedge clk) !rst_n || !armed || (!(buffer_quant_half_valid && !offer_is_marker) || !marker_due))
+  else $error("half offered ahead of an end marker allocated before it");
+
+  // A marker transfer releases no slot: the slots held after it are those before it and any
+  // allocated in the same cycle.
+  logic [HALF_SLOTS-1:0] allocated_before;
+  logic [HALF_SLOTS-1:0] allocated_new;
+
+  always_ff @(posedge clk) begin
+    allocated_before <= allocated_slots;
+    allocated_new <= alloc_half ? HALF_SLOTS'(1) << reader_buffer_alloc_slot : '0;
+  end
+
+  a_marker_frees_no_slot :
+  assert property (@(posedge clk) !rst_n || !armed || (!marker_transfer_before ||
+      allocated_slots == (allocated_before | allocated_new)))
+  else $error("an end marker released a slot");
+
+  a_marker_queue_bound :
+  assert property (@(posedge clk) !rst_n || !armed || (int'(marker_count) == markers_placed - markers_passed &&
+      marker_count <= ($clog2(
+      JOBS + 1
+  ))'(JOBS)))
+  else $error("marker queue holds %0d, model %0d", marker_count, markers_placed - markers_passed);
+
+  a_marker_queue_no_overflow :
+  assert property (@(posedge clk) !rst_n || !armed || (!alloc_marker || markers_placed - markers_passed < JOBS))
+  else $error("end marker placed with the queue full");
+
+  a_marker_release_pulse :
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_reader_marker_free == marker_transfer_before))
+  else $error("marker release pulse does not follow a marker transfer");
 
   // LANDING
   // Beats of every ID are counted here on their own; each lands at burst x 8 + count of its
@@ -189,12 +296,12 @@ module shr_kvq_buffer_checker
       landed <= '0;
     end else begin
       if (write_valid) landed[write_slot][write_word] <= 1'b1;
-      if (reader_buffer_alloc_valid) landed[reader_buffer_alloc_slot] <= '0;
+      if (alloc_half) landed[reader_buffer_alloc_slot] <= '0;
     end
   end
 
   a_page_beat_to_open_slot :
-  assert property (@(posedge clk) !rst_n || !armed || (!page_beat || (allocated[beat_slot] && !end_marker[beat_slot])))
+  assert property (@(posedge clk) !rst_n || !armed || (!page_beat || allocated[beat_slot]))
   else $error("page beat for ID %0d with its slot not open for landing", m_axi_rid);
 
   a_landing_place :
@@ -208,17 +315,14 @@ module shr_kvq_buffer_checker
   else $error("slot %0d word %0d landed twice", write_slot, write_word);
 
   // COMPLETION
-  // A data half completes exactly MERGE_DELAY cycles after its 64th landing, an end marker
-  // on the edge after its allocation, and neither at any other time.
+  // A half completes exactly MERGE_DELAY cycles after its 64th landing and at no other time.
   logic [HALF_SLOTS-1:0][MERGE_DELAY-1:0] last_landing;
   logic [HALF_SLOTS-1:0] complete_before;
-  logic [HALF_SLOTS-1:0] end_allocated;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_landing <= '0;
       complete_before <= '0;
-      end_allocated <= '0;
     end else begin
       for (int slot = 0; slot < HALF_SLOTS; slot++) begin
         last_landing[slot] <= {
@@ -226,23 +330,20 @@ module shr_kvq_buffer_checker
           write_valid && write_slot == slot_t'(slot) &&
               (landed[slot] | (HALF_WORDS'(1) << write_word)) == '1
         };
-        end_allocated[slot] <= reader_buffer_alloc_valid &&
-            reader_buffer_alloc_slot == slot_t'(slot) && reader_buffer_alloc.kind == HALF_END;
       end
-      // An allocation clears the flag, so that an end marker after an end marker still rises.
       complete_before <= complete;
-      if (reader_buffer_alloc_valid) complete_before[reader_buffer_alloc_slot] <= 1'b0;
+      if (alloc_half) complete_before[reader_buffer_alloc_slot] <= 1'b0;
     end
   end
 
   for (genvar slot = 0; slot < HALF_SLOTS; slot++) begin : g_slot
     a_complete_at_last_beat :
     assert property (@(posedge clk) !rst_n || !armed || ((complete[slot] && !complete_before[slot]) ==
-        (last_landing[slot][MERGE_DELAY-1] || end_allocated[slot])))
+        last_landing[slot][MERGE_DELAY-1]))
     else $error("slot %0d completed other than at its last landed beat", slot);
 
     a_complete_means_landed :
-    assert property (@(posedge clk) !rst_n || !armed || (!(complete[slot] && allocated[slot] && !end_marker[slot]) ||
+    assert property (@(posedge clk) !rst_n || !armed || (!(complete[slot] && allocated[slot]) ||
         landed[slot] == '1))
     else $error("slot %0d complete with words missing", slot);
 
@@ -271,13 +372,14 @@ module shr_kvq_buffer_checker
   else $error("ring head changed before the quantizer took it");
 
   a_head_in_ring_order :
-  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || buffer_quant_half.slot == head))
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || offer_is_marker ||
+      buffer_quant_half.slot == head))
   else $error("slot %0d offered out of ring order", buffer_quant_half.slot);
 
   a_head_complete :
-  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid ||
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || offer_is_marker ||
       (allocated[head] && complete[head] && buffer_quant_half.entry == entries[head] &&
-       (end_marker[head] || landed[head] == '1))))
+       landed[head] == '1)))
   else $error("slot %0d offered before it is complete", head);
 
   // HALF STATUS AND MAXIMUM
@@ -312,7 +414,7 @@ module shr_kvq_buffer_checker
         if (m_axi_rresp == RESP_DECERR) decerr[beat_slot] <= 1'b1;
         if (beat_maximum > maximum[beat_slot]) maximum[beat_slot] <= beat_maximum;
       end
-      if (reader_buffer_alloc_valid) begin
+      if (alloc_half) begin
         failed[reader_buffer_alloc_slot]  <= 1'b0;
         decerr[reader_buffer_alloc_slot]  <= 1'b0;
         maximum[reader_buffer_alloc_slot] <= '0;
@@ -321,7 +423,7 @@ module shr_kvq_buffer_checker
   end
 
   a_half_status :
-  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || end_marker[head] ||
+  assert property (@(posedge clk) !rst_n || !armed || (!buffer_quant_half_valid || offer_is_marker ||
       (buffer_quant_half.error == failed[head] && buffer_quant_half.max_magnitude == maximum[head] &&
        (!failed[head] || buffer_quant_half.status == read_status(
       entries[head].kind == HALF_VALUE ? RCLASS_VALUE : RCLASS_KEY,
@@ -353,6 +455,7 @@ module shr_kvq_buffer_checker
   // IDLE
   a_idle_empty :
   assert property (@(posedge clk) !rst_n || !armed || (!buffer_fe_idle || (allocated == '0 && !buffer_quant_half_valid &&
+      markers_placed == markers_passed &&
       !write_valid && land_history == '0)))
   else $error("idle with a slot open or a beat in flight");
 
@@ -381,6 +484,7 @@ bind shr_kvq_buffer shr_kvq_buffer_checker u_buffer_checker (
     .buffer_reader_table_valid(buffer_reader_table_valid),
     .buffer_reader_stop_valid (buffer_reader_stop_valid),
     .buffer_reader_stop_job   (buffer_reader_stop_job),
+    .buffer_reader_marker_free(buffer_reader_marker_free),
     .buffer_fe_desc_valid     (buffer_fe_desc_valid),
     .buffer_fe_err_valid      (buffer_fe_err_valid),
     .buffer_fe_err            (buffer_fe_err),
@@ -396,5 +500,7 @@ bind shr_kvq_buffer shr_kvq_buffer_checker u_buffer_checker (
     .write_slot               (slot_s1),
     .write_word               (place_s1),
     .slot_enable              (slot_enable),
-    .complete                 (complete)
+    .complete                 (complete),
+    .allocated_slots          (allocated),
+    .marker_count             (marker_count)
 );

@@ -29,6 +29,7 @@ module shr_kvq_quant_checker
     input logic                               word_valid_s1,
     input logic                               arrive_valid,
     input logic                               arrive_word,
+    input logic                               arrive_marker,
     input logic                               next_valid,
     input logic                               drain_active,
     input logic                               drain_load,
@@ -75,15 +76,28 @@ module shr_kvq_quant_checker
 
   // RING ORDER
   // Halves are taken and freed in slot order, and a slot's words are read 0 to 63 in turn.
+  // End markers hold no slot and leave as end headers in the order they were taken.
+  localparam int unsigned MARKER_MODEL = 4 * JOBS;
+
+  logic take;
   logic half_take;
+  logic marker_take;
+  logic end_header_pop;
   slot_t take_slot_expected;
   slot_t read_slot_last;
   word_t read_word_last;
   logic read_seen;
   int halves_taken;
   int slots_freed;
+  int markers_taken;
+  int ends_sent;
+  job_t marker_job[MARKER_MODEL];
 
-  assign half_take = buffer_quant_half_valid && quant_buffer_half_ready;
+  assign take = buffer_quant_half_valid && quant_buffer_half_ready;
+  assign marker_take = take && buffer_quant_half.entry.kind == HALF_END;
+  assign half_take = take && !marker_take;
+  assign end_header_pop = quant_writer_header_valid && writer_quant_header_ready &&
+      quant_writer_header.kind == WHDR_END;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,6 +107,8 @@ module shr_kvq_quant_checker
       read_word_last <= '0;
       halves_taken <= 0;
       slots_freed <= 0;
+      markers_taken <= 0;
+      ends_sent <= 0;
     end else begin
       if (half_take) begin
         take_slot_expected <= buffer_quant_half.slot + 1'b1;
@@ -104,6 +120,11 @@ module shr_kvq_quant_checker
         read_word_last <= quant_buffer_read_word;
       end
       if (quant_reader_free) slots_freed <= slots_freed + 1;
+      if (marker_take) begin
+        marker_job[markers_taken%MARKER_MODEL] <= buffer_quant_half.entry.job;
+        markers_taken <= markers_taken + 1;
+      end
+      if (end_header_pop) ends_sent <= ends_sent + 1;
     end
   end
 
@@ -123,6 +144,13 @@ module shr_kvq_quant_checker
 
   at_most_eight_slots_held :
   assert property (halves_taken - slots_freed <= HALF_SLOTS);
+
+  marker_frees_no_slot :
+  assert property (arrive_marker |=> !quant_reader_free);
+
+  ends_follow_markers :
+  assert property (end_header_pop |-> ends_sent < markers_taken &&
+      quant_writer_header.job == marker_job[ends_sent%MARKER_MODEL]);
 
   // HANDSHAKES
   half_stable :
@@ -227,6 +255,7 @@ bind shr_kvq_quant shr_kvq_quant_checker #(
     .word_valid_s1            (word_valid_s1),
     .arrive_valid             (arrive_valid),
     .arrive_word              (arrive_word),
+    .arrive_marker            (arrive_valid && arrive_item.kind == ITEM_END),
     .next_valid               (next_valid),
     .drain_active             (drain_active),
     .drain_load               (drain_load),

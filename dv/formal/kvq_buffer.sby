@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 4
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top shr_kvq_buffer_formal shr_kvq_pkg.sv shr_ram_1p.sv fakeram7_64x256.sv shr_kvq_buffer_store.sv shr_kvq_buffer_max.sv shr_kvq_buffer.sv shr_kvq_buffer_formal.sv

@@ -22,6 +22,9 @@ KVQ_PROOFS = ["kvq_buffer", "kvq_frontend_jobs", "kvq_writer_retire", "kvq_write
 # A proof that fails on a known design fault stays in the run. Its counterexample is printed as
 # a known issue and does not fail the run; any other result of it still does.
 KNOWN_ISSUES = {}
+# The quantizer's job table at eight tags needs depth 14, for the ninth take of its fault, and
+# takes about four minutes, so it gets twice the usual time.
+LIMIT_SCALE = {"kvq_frontend_jobs": 2}
 STATUS = re.compile(r"DONE \((\w+), rc=\d+\)")
 
 
@@ -106,7 +109,8 @@ def main():
 
     started = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda run: run_sby(*run, args.limit), runs))
+        results = list(pool.map(
+            lambda run: run_sby(*run, args.limit * LIMIT_SCALE.get(run[0], 1)), runs))
     total = time.monotonic() - started
 
     failed = 0

@@ -1,4 +1,4 @@
-// Formal harness of the quantizer's page buffer: landing places and half completion.
+// Formal harness of the quantizer's page buffer: landing places, half completion and end markers.
 module shr_kvq_buffer_formal
   import shr_kvq_pkg::*;
 (
@@ -16,7 +16,8 @@ module shr_kvq_buffer_formal
     input logic        read_valid,
     input slot_t       read_slot,
     input word_t       read_word,
-    input slot_t       watch         // the slot whose beats are followed, held from reset
+    input slot_t       watch,        // the slot whose beats are followed, held from reset
+    input logic        watch_marker  // follow the end marker allocated in this cycle
 );
 
   localparam int unsigned BURST_W = $clog2(HALF_BURSTS);
@@ -27,6 +28,9 @@ module shr_kvq_buffer_formal
   localparam int unsigned LANDING_DELAY = 2;  // R handshake to landing write
   localparam int unsigned MERGE_DELAY = 4;  // landing write to the complete flag
   localparam int unsigned SIDE_W = SLOT_W + 2;  // slot and response beside the maximum
+  localparam int unsigned SEQ_W = SLOT_W + 1;
+  localparam int unsigned MARKER_POINTER_W = $clog2(JOBS);
+  localparam int unsigned MARKER_COUNT_W = $clog2(JOBS + 1);
 
   // DESIGN
   // The outputs other than the head are left open, so the data path falls out of the proof.
@@ -50,6 +54,7 @@ module shr_kvq_buffer_formal
       .buffer_reader_table      (),
       .buffer_reader_stop_valid (),
       .buffer_reader_stop_job   (),
+      .buffer_reader_marker_free(),
       .buffer_fe_desc_valid     (),
       .buffer_fe_desc           (),
       .buffer_fe_err_valid      (),
@@ -92,24 +97,69 @@ module shr_kvq_buffer_formal
 
   // RING MODEL
   // open: from allocation to the head transfer; handed: from the head transfer to the next
-  // allocation, while the quantizer may drain the slot.
+  // allocation, while the quantizer may drain the slot. End markers take no slot.
   logic [HALF_SLOTS-1:0] open;
   logic [HALF_SLOTS-1:0] handed;
-  logic [HALF_SLOTS-1:0] end_marker;
   logic [SLOT_W:0] open_count;
   slot_t alloc_pointer;
   slot_t head_model;
   logic head_transfer;
+  logic offer_marker;
+  logic half_transfer;
+  logic marker_transfer;
+  logic alloc_half;
+  logic alloc_marker;
+  logic [SEQ_W-1:0] alloc_seq_model;  // halves allocated, modulo twice the ring
+  logic [SEQ_W-1:0] head_seq_model;  // halves handed over
+  logic [MARKER_COUNT_W-1:0] markers_model;
   logic page_beat;
   logic watch_beat;
   logic [BURST_W-1:0] beat_burst;
   slot_t beat_slot;
 
   assign head_transfer = half_valid && half_ready;
+  assign offer_marker = half.entry.kind == HALF_END;
+  assign half_transfer = head_transfer && !offer_marker;
+  assign marker_transfer = head_transfer && offer_marker;
+  assign alloc_marker = alloc_valid && alloc_entry.kind == HALF_END;
+  assign alloc_half = alloc_valid && !alloc_marker;
   assign page_beat = rvalid && !rid[ID_W-1];
   assign beat_slot = rid[BURST_W+:SLOT_W];
   assign beat_burst = rid[BURST_W-1:0];
   assign watch_beat = page_beat && beat_slot == watch;
+
+  // WATCHED END MARKER
+  // One marker, chosen at its allocation, is followed with the halves allocated ahead of it
+  // and the markers queued ahead of it.
+  logic watch_placed;
+  logic watch_pending;
+  logic [SEQ_W-1:0] watch_seq;
+  slot_entry_t watch_entry;
+  logic [MARKER_COUNT_W-1:0] watch_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_placed  <= 1'b0;
+      watch_pending <= 1'b0;
+      watch_ahead   <= '0;
+    end else begin
+      if (watch_marker) begin
+        watch_placed  <= 1'b1;
+        watch_pending <= 1'b1;
+        watch_ahead   <= markers_model - MARKER_COUNT_W'(marker_transfer);
+      end else if (watch_pending && marker_transfer) begin
+        if (watch_ahead == '0) watch_pending <= 1'b0;
+        else watch_ahead <= watch_ahead - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watch_marker) begin
+      watch_seq   <= alloc_seq_model;
+      watch_entry <= alloc_entry;
+    end
+  end
 
   // BEAT MODEL OF THE WATCHED SLOT
   // Beats of each burst since the allocation, accepted and landed.
@@ -121,7 +171,6 @@ module shr_kvq_buffer_formal
   logic [MERGE_DELAY-1:0] land_history;
   logic [MERGE_DELAY-1:0] last_history;
   logic complete_before;
-  logic end_allocated;
   logic watch_write;
 
   assign watch_write = write_valid && write_slot == watch;
@@ -135,12 +184,14 @@ module shr_kvq_buffer_formal
       assume (!alloc_valid);
       assume (!read_valid);
     end
-    if (alloc_valid) begin
+    if (alloc_valid) assume (alloc_entry.kind != 2'd3);
+    if (alloc_half) begin
       assume (alloc_slot == alloc_pointer);
       assume (!open[alloc_slot]);
-      assume (alloc_entry.kind != 2'd3);
     end
-    if (page_beat) assume (open[beat_slot] && !end_marker[beat_slot]);
+    if (alloc_marker) assume (markers_model < MARKER_COUNT_W'(JOBS));
+    if (watch_marker) assume (alloc_marker && !watch_placed);
+    if (page_beat) assume (open[beat_slot]);
     if (watch_beat) assume (accepted[beat_burst] < COUNT_W'(BURST_BEATS));
     if (read_valid) assume (handed[read_slot]);
   end
@@ -149,8 +200,10 @@ module shr_kvq_buffer_formal
     if (!rst_n) begin
       open <= '0;
       handed <= '0;
-      end_marker <= '0;
       open_count <= '0;
+      alloc_seq_model <= '0;
+      head_seq_model <= '0;
+      markers_model <= '0;
       alloc_pointer <= '0;
       head_model <= '0;
       accepted <= '0;
@@ -159,24 +212,26 @@ module shr_kvq_buffer_formal
       land_history <= '0;
       last_history <= '0;
       complete_before <= 1'b0;
-      end_allocated <= 1'b0;
     end else begin
-      open_count <= open_count + (SLOT_W + 1)'(alloc_valid) - (SLOT_W + 1)'(head_transfer);
-      if (head_transfer) begin
+      open_count <= open_count + (SLOT_W + 1)'(alloc_half) - (SLOT_W + 1)'(half_transfer);
+      markers_model <= markers_model + MARKER_COUNT_W'(alloc_marker) -
+          MARKER_COUNT_W'(marker_transfer);
+      if (half_transfer) begin
         open[head_model] <= 1'b0;
         handed[head_model] <= 1'b1;
         head_model <= head_model + 1'b1;
+        head_seq_model <= head_seq_model + 1'b1;
       end
-      if (alloc_valid) begin
+      if (alloc_half) begin
         open[alloc_slot] <= 1'b1;
         handed[alloc_slot] <= 1'b0;
-        end_marker[alloc_slot] <= alloc_entry.kind == HALF_END;
         alloc_pointer <= alloc_pointer + 1'b1;
+        alloc_seq_model <= alloc_seq_model + 1'b1;
       end
 
       if (watch_beat) accepted[beat_burst] <= accepted[beat_burst] + 1'b1;
       if (watch_write) landed <= landed + 1'b1;
-      if (alloc_valid && alloc_slot == watch) begin
+      if (alloc_half && alloc_slot == watch) begin
         accepted <= '0;
         landed   <= '0;
       end
@@ -185,8 +240,7 @@ module shr_kvq_buffer_formal
       last_history <= {
         last_history[MERGE_DELAY-2:0], watch_write && landed == TOTAL_W'(HALF_WORDS - 1)
       };
-      complete_before <= watch_complete && !(alloc_valid && alloc_slot == watch);
-      end_allocated <= alloc_valid && alloc_slot == watch && alloc_entry.kind == HALF_END;
+      complete_before <= watch_complete && !(alloc_half && alloc_slot == watch);
     end
   end
 
@@ -223,44 +277,110 @@ module shr_kvq_buffer_formal
       assert (watch_write == beat_history[LANDING_DELAY-1]);
       if (watch_write) begin
         assert (write_word == word_history[LANDING_DELAY-1]);
-        assert (open[watch] && !end_marker[watch]);
+        assert (open[watch]);
         assert (landed < TOTAL_W'(HALF_WORDS));
       end
 
-      // the half completes exactly four cycles after its 64th landing, an end marker one
-      // cycle after its allocation, and at no other time
-      assert ((watch_complete && !complete_before) ==
-          (end_allocated || last_history[MERGE_DELAY-1]));
+      // the half completes exactly four cycles after its 64th landing and at no other time
+      assert ((watch_complete && !complete_before) == last_history[MERGE_DELAY-1]);
 
       // the head is offered in ring order, allocated and complete, with every word landed
-      if (half_valid) begin
+      if (half_valid && !offer_marker) begin
         assert (half.slot == head_model);
         assert (open[head_model] && u_buffer.complete[head_model]);
       end
-      if (half_valid && half.slot == watch) begin
-        assert (end_marker[watch] || landed == TOTAL_W'(HALF_WORDS));
+      if (half_valid && !offer_marker && half.slot == watch) begin
+        assert (landed == TOTAL_W'(HALF_WORDS));
       end
 
-      // the buffer's ring and counts agree with the model
+      // the buffer's ring and counts agree with the model, so the slots held are the halves
+      // allocated less those handed over, whatever the markers do
       assert (u_buffer.head == head_model);
       assert (u_buffer.allocated == open);
       assert (open_count <= (SLOT_W + 1)'(HALF_SLOTS));
       assert (slot_t'(alloc_pointer - head_model) == slot_t'(open_count));
+      assert (u_buffer.head_seq == head_seq_model && u_buffer.alloc_seq == alloc_seq_model);
+      assert (SEQ_W'(alloc_seq_model - head_seq_model) == SEQ_W'(open_count));
+      assert (head_seq_model[SLOT_W-1:0] == head_model);
       for (int slot = 0; slot < HALF_SLOTS; slot++) begin
         assert (open[slot] == (slot_t'(slot_t'(slot) - head_model) < open_count));
         assert (!(open[slot] && handed[slot]));
-        if (open[slot] && end_marker[slot]) assert (u_buffer.complete[slot]);
       end
       assert (landed <= TOTAL_W'(HALF_WORDS));
       assert (watch_arrived == landed - merging);
       assert (accepted_sum == SUM_W'(landed) + landing);
-      if (open[watch] && !end_marker[watch]) begin
+
+      // the marker queue holds every marker placed and not handed over, never more than JOBS
+      assert (u_buffer.marker_count == markers_model);
+      assert (markers_model <= MARKER_COUNT_W'(JOBS));
+      assert (MARKER_POINTER_W'(u_buffer.marker_write - u_buffer.marker_read) ==
+          MARKER_POINTER_W'(markers_model));
+      for (int slot = 0; slot < HALF_SLOTS; slot++) begin
+        if (open[slot]) assert (u_buffer.entries[slot].kind inside {HALF_KEY, HALF_VALUE});
+      end
+
+      // every queued marker waits for halves allocated, never for one handed over, markers
+      // are queued in ring order, and those ahead of the watched marker wait for no half after it
+      for (int index = 0; index < JOBS; index++) begin
+        if (MARKER_COUNT_W'(index) < markers_model) begin
+          assert (SEQ_W'(u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + index)].seq -
+              head_seq_model) <= SEQ_W'(alloc_seq_model - head_seq_model));
+        end
+        if (MARKER_COUNT_W'(index + 1) < markers_model) begin
+          assert (SEQ_W'(u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + index)].seq -
+              head_seq_model) <= SEQ_W'(
+              u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + index + 1)].seq -
+              head_seq_model));
+        end
+        if (watch_pending && MARKER_COUNT_W'(index) < watch_ahead) begin
+          assert (SEQ_W'(u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + index)].seq -
+              head_seq_model) <= SEQ_W'(watch_seq - head_seq_model));
+        end
+      end
+
+      // the offer at the head is the oldest marker exactly when every half allocated ahead of
+      // it has been handed over, and a half otherwise
+      if (half_valid) assert (u_buffer.offer_marker == offer_marker);
+      if (half_valid && offer_marker) begin
+        assert (markers_model != '0);
+        assert (u_buffer.markers[u_buffer.marker_read].seq == head_seq_model);
+        assert (half.entry.job == u_buffer.markers[u_buffer.marker_read].job);
+        assert (half.entry.page == u_buffer.markers[u_buffer.marker_read].page);
+        assert (half.entry.status == u_buffer.markers[u_buffer.marker_read].status);
+      end
+      if (half_valid && !offer_marker && markers_model != '0) begin
+        assert (u_buffer.markers[u_buffer.marker_read].seq != head_seq_model);
+      end
+
+      // the watched marker leaves with its own fields, after every half allocated ahead of
+      // it and every marker queued ahead of it, and ahead of every half allocated after it
+      if (watch_pending) begin
+        assert (watch_ahead < markers_model);
+        assert (SEQ_W'(watch_seq - head_seq_model) <= SEQ_W'(alloc_seq_model - head_seq_model));
+        assert (u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + watch_ahead)].seq ==
+            watch_seq);
+        assert (u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + watch_ahead)].job ==
+            watch_entry.job);
+        assert (u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + watch_ahead)].page ==
+            watch_entry.page);
+        assert (u_buffer.markers[MARKER_POINTER_W'(u_buffer.marker_read + watch_ahead)].status ==
+            watch_entry.status);
+      end
+      if (half_valid && offer_marker && watch_pending && watch_ahead == '0) begin
+        assert (head_seq_model == watch_seq);
+        assert (half.entry.job == watch_entry.job && half.entry.page == watch_entry.page &&
+            half.entry.status == watch_entry.status);
+      end
+      if (half_valid && watch_pending && watch_ahead == '0 && head_seq_model == watch_seq) begin
+        assert (offer_marker);
+      end
+      if (open[watch]) begin
         assert (watch_complete == (watch_arrived == TOTAL_W'(HALF_WORDS)));
       end
-      if (end_marker[watch] || (!open[watch] && !handed[watch])) begin
+      if (!open[watch] && !handed[watch]) begin
         assert (landed == '0 && accepted_sum == '0);
       end
-      if (handed[watch] && !end_marker[watch]) assert (landed == TOTAL_W'(HALF_WORDS));
+      if (handed[watch]) assert (landed == TOTAL_W'(HALF_WORDS));
 
       // the buffer's pipeline agrees with the histories
       assert ((u_buffer.page_beat_s0 && u_buffer.slot_s0 == watch) == beat_history[0]);

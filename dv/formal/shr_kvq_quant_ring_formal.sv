@@ -58,28 +58,34 @@ module shr_kvq_quant_ring_formal
 
   // RING MODEL
   // Halves are numbered as the quantizer takes them; slot i mod 8 holds half i. A half is
-  // held from its take to its release.
+  // held from its take to its release. End markers come between halves and hold no slot.
   logic [INDEX_W-1:0] take_count;
   logic [INDEX_W-1:0] free_count;
   logic [INDEX_W-1:0] held;
   logic take;
+  logic take_half;
+  logic offer_is_marker;
   logic offer_waiting;
   half_ready_t offer_before;
   slot_t free_slot;
+  logic next_holds_slot;
 
   assign take = half_valid && half_ready;
+  assign offer_is_marker = half.entry.kind == HALF_END;
+  assign take_half = take && !offer_is_marker;
   assign held = take_count - free_count;
   assign free_slot = free_count[SLOT_W-1:0];
+  assign next_holds_slot = u_quant.next_valid && u_quant.next_half.half.entry.kind != HALF_END;
 
   // ENVIRONMENT
   // The buffer offers the slots in ring order and holds an offer until it is taken. It can
   // offer a slot only once the reader has allocated it again, after its release.
   always_comb begin
     if (!rst_n) assume (!half_valid);
-    if (half_valid) begin
+    if (half_valid) assume (half.entry.kind != 2'd3);
+    if (half_valid && !offer_is_marker) begin
       assume (half.slot == take_count[SLOT_W-1:0]);
       assume (held < INDEX_W'(HALF_SLOTS));
-      assume (half.entry.kind != 2'd3);
     end
     if (offer_waiting) assume (half_valid && half == offer_before);
   end
@@ -90,7 +96,7 @@ module shr_kvq_quant_ring_formal
       free_count <= '0;
       offer_waiting <= 1'b0;
     end else begin
-      if (take) take_count <= take_count + 1'b1;
+      if (take_half) take_count <= take_count + 1'b1;
       if (free) free_count <= free_count + 1'b1;
       offer_waiting <= half_valid && !half_ready;
     end
@@ -98,14 +104,20 @@ module shr_kvq_quant_ring_formal
 
   always_ff @(posedge clk) offer_before <= half;
 
-  // Items in the drain pipeline that end their half: a half not written, an end marker or the
-  // last word
+  // Items in the drain pipeline that end their half: a half not written or the last word. An
+  // end marker ends no half.
   logic last_s0;
   logic [BUFFER_READ_LATENCY-1:0] last_delay;
   logic [BUFFER_READ_LATENCY-1:0] last_history;
+  logic marker_arrived;
 
-  assign last_s0 = u_quant.item_valid_s0 &&
-      (u_quant.item_s0.kind != 2'd0 || u_quant.item_s0.word == WORD_W'(HALF_WORDS - 1));
+  assign last_s0 = u_quant.item_valid_s0 && (u_quant.item_s0.kind == 2'd1 ||
+      (u_quant.item_s0.kind == 2'd0 && u_quant.item_s0.word == WORD_W'(HALF_WORDS - 1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marker_arrived <= 1'b0;
+    else marker_arrived <= u_quant.arrive_valid && u_quant.arrive_item.kind == 2'd2;
+  end
 
   always_ff @(posedge clk) last_history <= {last_history[BUFFER_READ_LATENCY-2:0], last_s0};
 
@@ -126,20 +138,24 @@ module shr_kvq_quant_ring_formal
 
       // every held half is waiting, draining, or has its last item on the way to its release
       if (half_ready) assert (!u_quant.next_valid);
-      assert (held == INDEX_W'(u_quant.next_valid) + INDEX_W'(u_quant.drain_active) +
+      assert (held == INDEX_W'(next_holds_slot) + INDEX_W'(u_quant.drain_active) +
           INDEX_W'(last_s0) + INDEX_W'(last_delay[0]) + INDEX_W'(last_delay[1]) + INDEX_W'(free));
-      if (u_quant.next_valid) begin
+      if (next_holds_slot) begin
         assert (u_quant.next_half.half.slot == slot_t'(take_count - 1'b1));
       end
       if (u_quant.drain_active) begin
-        assert (u_quant.drain_slot == slot_t'(take_count - 1'b1 - INDEX_W'(u_quant.next_valid)));
+        assert (u_quant.drain_slot == slot_t'(take_count - 1'b1 - INDEX_W'(next_holds_slot)));
       end
       assert (read_valid == (u_quant.item_valid_s0 && u_quant.item_s0.kind == 2'd0));
       if (read_valid) begin
         assert (read_word == u_quant.item_s0.word);
-        assert (read_slot == slot_t'(take_count - 1'b1 - INDEX_W'(u_quant.next_valid) -
+        assert (read_slot == slot_t'(take_count - 1'b1 - INDEX_W'(next_holds_slot) -
             INDEX_W'(last_s0 && u_quant.drain_active)));
       end
+
+      // an end marker frees no slot, and is never drained
+      if (marker_arrived) assert (!free);
+      if (u_quant.drain_active) assert (u_quant.drain_header.kind != 2'd3);
       if (u_quant.drain_active && u_quant.item_valid_s0 && !last_s0) begin
         assert (u_quant.item_s0.kind == 2'd0 && u_quant.item_s0.word + 1'b1 == u_quant.drain_word);
       end

@@ -1,4 +1,4 @@
-// Page buffer: R channel, landing by ID and beat count, half maxima and the ring head.
+// Page buffer: R channel, landing by ID and beat count, half maxima, end markers and the ring head.
 module shr_kvq_buffer
   import shr_kvq_pkg::*;
 (
@@ -21,6 +21,7 @@ module shr_kvq_buffer
     output kvq_beat_t   buffer_reader_table,
     output logic        buffer_reader_stop_valid,
     output job_t        buffer_reader_stop_job,
+    output logic        buffer_reader_marker_free,
 
     // FRONT END
     output logic       buffer_fe_desc_valid,
@@ -46,6 +47,9 @@ module shr_kvq_buffer
   localparam int unsigned PAGE_IDS = HALF_SLOTS * HALF_BURSTS;
   localparam int unsigned ARRIVED_W = WORD_W + 1;
   localparam int unsigned LINE_SHIFT = $clog2(BURST_BEATS * BEAT_BYTES);
+  localparam int unsigned SEQ_W = SLOT_W + 1;
+  localparam int unsigned MARKER_POINTER_W = $clog2(JOBS);
+  localparam int unsigned MARKER_COUNT_W = $clog2(JOBS + 1);
 
   if (BUFFER_READ_LATENCY != 2) begin : g_latency_check
     $error("shr_kvq_buffer reads in two cycles, not %0d", BUFFER_READ_LATENCY);
@@ -55,6 +59,18 @@ module shr_kvq_buffer
     slot_t slot;
     resp_t resp;
   } beat_side_t;
+
+  // Halves are counted modulo twice the ring, so a full ring and an empty one differ.
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  typedef struct packed {
+    seq_t    seq;  // halves allocated ahead of the marker
+    job_t    job;
+    format_e format;
+    page_t   page;
+    addr_t   dst_frame;
+    status_t status;
+  } marker_t;
 
   // R CHANNEL
   // rready rises on the first unit clock edge after reset and then holds while the clock is
@@ -93,8 +109,14 @@ module shr_kvq_buffer
   logic [HALF_SLOTS-1:0] decerr;
   logic [HALF_SLOTS-1:0] complete;
 
+  logic alloc_half;
+  logic alloc_marker;
+
+  assign alloc_marker = reader_buffer_alloc_valid && reader_buffer_alloc.kind == HALF_END;
+  assign alloc_half   = reader_buffer_alloc_valid && !alloc_marker;
+
   always_ff @(posedge clk) begin
-    if (reader_buffer_alloc_valid) entries[reader_buffer_alloc_slot] <= reader_buffer_alloc;
+    if (alloc_half) entries[reader_buffer_alloc_slot] <= reader_buffer_alloc;
   end
 
   // ROUTING AND PLACE
@@ -226,9 +248,16 @@ module shr_kvq_buffer
   // SLOT STATE
   // A half is complete once its 64th beat has been merged into the maximum.
   logic  head_transfer;
+  logic  offer_marker;  // the offer at the head is an end marker
+  logic  half_transfer;
+  logic  marker_transfer;
+  seq_t  head_seq;
   slot_t head;
 
   assign head_transfer = buffer_quant_half_valid && quant_buffer_half_ready;
+  assign half_transfer = head_transfer && !offer_marker;
+  assign marker_transfer = head_transfer && offer_marker;
+  assign head = head_seq[SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,60 +277,137 @@ module shr_kvq_buffer
           complete[merge_side.slot] <= 1'b1;
         end
       end
-      if (head_transfer) allocated[head] <= 1'b0;
-      if (reader_buffer_alloc_valid) begin
+      if (half_transfer) allocated[head] <= 1'b0;
+      if (alloc_half) begin
         allocated[reader_buffer_alloc_slot] <= 1'b1;
         arrived[reader_buffer_alloc_slot] <= '0;
         maximum[reader_buffer_alloc_slot] <= '0;
         failed[reader_buffer_alloc_slot] <= 1'b0;
         decerr[reader_buffer_alloc_slot] <= 1'b0;
-        complete[reader_buffer_alloc_slot] <= reader_buffer_alloc.kind == HALF_END;
+        complete[reader_buffer_alloc_slot] <= 1'b0;
       end
     end
   end
 
-  // RING HEAD
-  // The head is offered from flops. On a transfer the slot after it is loaded at once, so
-  // complete halves go out back to back.
-  slot_t head_next;
-  slot_t offer_slot;
-
-  assign head_next  = head + 1'b1;
-  assign offer_slot = head_transfer ? head_next : head;
+  // MARKER QUEUE
+  // Each marker is tagged with the count of halves allocated ahead of it. It is offered once
+  // every one of those halves has been handed over, ahead of the half allocated after it.
+  seq_t alloc_seq;
+  marker_t [JOBS-1:0] markers;
+  logic [MARKER_POINTER_W-1:0] marker_write;
+  logic [MARKER_POINTER_W-1:0] marker_read;
+  logic [MARKER_COUNT_W-1:0] marker_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= '0;
-      buffer_quant_half_valid <= 1'b0;
+      alloc_seq <= '0;
+      marker_write <= '0;
+      marker_read <= '0;
+      marker_count <= '0;
     end else begin
-      if (head_transfer) head <= head_next;
-      buffer_quant_half_valid <= (buffer_quant_half_valid && !head_transfer) ||
-          (allocated[offer_slot] && complete[offer_slot]);
+      if (alloc_half) alloc_seq <= alloc_seq + 1'b1;
+      if (alloc_marker) marker_write <= marker_write + 1'b1;
+      if (marker_transfer) marker_read <= marker_read + 1'b1;
+      marker_count <= marker_count + MARKER_COUNT_W'(alloc_marker) -
+          MARKER_COUNT_W'(marker_transfer);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_marker) begin
+      markers[marker_write] <= '{
+          seq: alloc_seq,
+          job: reader_buffer_alloc.job,
+          format: reader_buffer_alloc.format,
+          page: reader_buffer_alloc.page,
+          dst_frame: reader_buffer_alloc.dst_frame,
+          status: reader_buffer_alloc.status
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) buffer_reader_marker_free <= 1'b0;
+    else buffer_reader_marker_free <= marker_transfer;
+  end
+
+  // RING HEAD
+  // The head is offered from flops. On a transfer the item after it is loaded at once, so
+  // complete halves and markers go out back to back. A marker pushed in this cycle is seen
+  // in the next, which is early enough because no half allocated after it is complete yet.
+  seq_t offer_seq;
+  slot_t offer_slot;
+  logic [MARKER_POINTER_W-1:0] offer_marker_index;
+  logic markers_left;
+  marker_t offer_queue_head;
+  logic offer_marker_ready;
+  logic offer_half_ready;
+  slot_entry_t offer_marker_entry;
+
+  assign offer_seq = head_seq + SEQ_W'(half_transfer);
+  assign offer_slot = offer_seq[SLOT_W-1:0];
+  assign offer_marker_index = marker_read + MARKER_POINTER_W'(marker_transfer);
+  assign markers_left = marker_count > MARKER_COUNT_W'(marker_transfer);
+  assign offer_queue_head = markers[offer_marker_index];
+  assign offer_marker_ready = markers_left && offer_queue_head.seq == offer_seq;
+  assign offer_half_ready = allocated[offer_slot] && complete[offer_slot];
+
+  always_comb begin
+    offer_marker_entry = '0;
+    offer_marker_entry.kind = HALF_END;
+    offer_marker_entry.job = offer_queue_head.job;
+    offer_marker_entry.format = offer_queue_head.format;
+    offer_marker_entry.page = offer_queue_head.page;
+    offer_marker_entry.dst_frame = offer_queue_head.dst_frame;
+    offer_marker_entry.status = offer_queue_head.status;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_seq <= '0;
+      buffer_quant_half_valid <= 1'b0;
+      offer_marker <= 1'b0;
+    end else begin
+      if (half_transfer) head_seq <= offer_seq;
+      if (!buffer_quant_half_valid || head_transfer) begin
+        buffer_quant_half_valid <= offer_marker_ready || offer_half_ready;
+        offer_marker <= offer_marker_ready;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!buffer_quant_half_valid || head_transfer) begin
-      buffer_quant_half <= '{
-          slot: offer_slot,
-          entry: entries[offer_slot],
-          max_magnitude: maximum[offer_slot],
-          error: failed[offer_slot],
-          status:
-          read_status
-          (
-              entries[offer_slot].kind
-              ==
-              HALF_VALUE
-              ?
-              RCLASS_VALUE :
-              RCLASS_KEY,
-              decerr[offer_slot]
-              ?
-              RESP_DECERR :
-              RESP_SLVERR
-          )
-      };
+      if (offer_marker_ready) begin
+        buffer_quant_half <= '{
+            slot: offer_slot,
+            entry: offer_marker_entry,
+            max_magnitude: '0,
+            error: 1'b0,
+            status: STATUS_OK
+        };
+      end else begin
+        buffer_quant_half <= '{
+            slot: offer_slot,
+            entry: entries[offer_slot],
+            max_magnitude: maximum[offer_slot],
+            error: failed[offer_slot],
+            status:
+            read_status
+            (
+                entries[offer_slot].kind
+                ==
+                HALF_VALUE
+                ?
+                RCLASS_VALUE :
+                RCLASS_KEY,
+                decerr[offer_slot]
+                ?
+                RESP_DECERR :
+                RESP_SLVERR
+            )
+        };
+      end
     end
   end
 
@@ -310,8 +416,8 @@ module shr_kvq_buffer
     if (!rst_n) begin
       buffer_fe_idle <= 1'b1;
     end else begin
-      buffer_fe_idle <= allocated == '0 && !m_axi_rvalid && !r_valid_s0 && !page_valid_s1 &&
-          !max_busy && !store_busy &&
+      buffer_fe_idle <= allocated == '0 && marker_count == '0 && !m_axi_rvalid && !r_valid_s0 &&
+          !page_valid_s1 && !max_busy && !store_busy &&
           !quant_buffer_read_valid && !reader_buffer_alloc_valid && !buffer_quant_half_valid;
     end
   end

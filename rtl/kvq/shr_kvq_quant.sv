@@ -322,10 +322,12 @@ module shr_kvq_quant
   logic slot_done;
   logic arrive_word;
 
-  // The sideband of a drain read arrives with its data.
+  // The sideband of a drain read arrives with its data. An end marker holds no slot, so it
+  // frees none.
   assign arrive_word = arrive_valid && arrive_item.kind == ITEM_WORD;
   assign operand_load_s1 = buffer_quant_read_valid;
-  assign slot_done = arrive_valid && (!arrive_word || arrive_item.word == LAST_WORD);
+  assign slot_done = arrive_valid && (arrive_item.kind == ITEM_FREE ||
+      (arrive_word && arrive_item.word == LAST_WORD));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -62,6 +62,8 @@ module tb_kvq_quant;
   int failed = 0;
   int reported = 0;
   int offered = 0;  // items taken by the unit
+  int halves_offered = 0;  // halves among them; end markers hold no slot
+  int halves_total = 0;
   int freed = 0;
   int headers_seen = 0;
   int beats_seen = 0;
@@ -86,18 +88,30 @@ module tb_kvq_quant;
   endfunction
 
   // BUFFER SIDE
-  // The item at the head is offered once its slot is free again and its own
-  // delay has passed, in the cycle of the previous transfer at the earliest.
+  // The item at the head is offered once its own delay has passed, in the cycle
+  // of the previous transfer at the earliest. A half also waits for its slot to
+  // be free again; an end marker holds no slot and carries the next half's slot.
+  function automatic bit is_marker(int index);
+    return scenario.items[index].half.entry.kind == HALF_END;
+  endfunction
+
+  function automatic int count_halves();
+    int halves = 0;
+    foreach (scenario.items[index]) if (!is_marker(index)) halves++;
+    return halves;
+  endfunction
+
   function automatic bit can_offer(int index);
-    return running && index < scenario.items.size() && index < freed + HALF_SLOTS &&
-        !slot_held[index%HALF_SLOTS];
+    return running && index < scenario.items.size() &&
+        (is_marker(index) ||
+         (halves_offered < freed + HALF_SLOTS && !slot_held[halves_offered%HALF_SLOTS]));
   endfunction
 
   task automatic offer(int index);
     half_ready_t half;
     half = scenario.items[index].half;
-    half.slot = slot_t'(index % HALF_SLOTS);
-    slot_item[index%HALF_SLOTS] = index;
+    half.slot = slot_t'(halves_offered % HALF_SLOTS);
+    if (!is_marker(index)) slot_item[halves_offered%HALF_SLOTS] = index;
     buffer_quant_half <= half;
     buffer_quant_half_valid <= 1'b1;
   endtask
@@ -123,9 +137,9 @@ module tb_kvq_quant;
     if (quant_buffer_read_valid === 1'b1)
       read_pipe_data[0] <= scenario.items[slot_item[quant_buffer_read_slot]].words[quant_buffer_read_word];
 
-    // Frees come in ring order
+    // Frees come in ring order, one for each half and none for an end marker
     if (running && quant_reader_free === 1'b1) begin
-      if (freed >= offered) fail("slot freed with no slot held");
+      if (freed >= halves_offered) fail("slot freed with no slot held");
       else begin
         slot_held[freed%HALF_SLOTS] = 1'b0;
         freed++;
@@ -133,7 +147,10 @@ module tb_kvq_quant;
     end
 
     if (buffer_quant_half_valid && quant_buffer_half_ready) begin
-      slot_held[buffer_quant_half.slot] = 1'b1;
+      if (!is_marker(offered)) begin
+        slot_held[buffer_quant_half.slot] = 1'b1;
+        halves_offered++;
+      end
       offered++;
       buffer_quant_half_valid <= 1'b0;
       gap = offered < scenario.items.size() ? scenario.items[offered].delay : 0;
@@ -282,7 +299,7 @@ module tb_kvq_quant;
   // sent.
   task automatic idle_edge();
     if (running && quant_fe_idle === 1'b1 && offered > 0) begin
-      if (freed != offered || headers_seen < scenario.items[offered-1].headers_after ||
+      if (freed != halves_offered || headers_seen < scenario.items[offered-1].headers_after ||
           beats_seen < scenario.items[offered-1].beats_after)
         fail($sformatf(
              "idle with work: %0d items taken, %0d freed, %0d of %0d headers, %0d of %0d beats",
@@ -318,7 +335,7 @@ module tb_kvq_quant;
   task automatic wait_drained(int limit);
     int start;
     start = cycles;
-    while ((freed < scenario.items.size() || headers_seen < scenario.headers.size() ||
+    while ((freed < halves_total || headers_seen < scenario.headers.size() ||
             beats_seen < scenario.beats.size()) && cycles - start < limit)
       @(posedge clk);
   endtask
@@ -361,6 +378,7 @@ module tb_kvq_quant;
       mode = scenario.rng.below(10);
       scenario.add_job(mode < 6 ? 0 : mode - 5);
     end
+    halves_total = count_halves();
   endtask
 
   // Reset ends between edges, with the first half already offered, so that the
@@ -421,12 +439,13 @@ module tb_kvq_quant;
     repeat (rng.below(8)) @(posedge clk);
     @(negedge clk);
     $display("reset after %0d of %0d items with %0d slots held, %0d beats, at cycle %0d", offered,
-             scenario.items.size(), offered - freed, beats_seen, cycles);
+             scenario.items.size(), halves_offered - freed, beats_seen, cycles);
     rst_n = 1'b0;
     running = 1'b0;
     checking_reset = 1'b1;
     repeat (4) @(posedge clk);
     offered = 0;
+    halves_offered = 0;
     freed = 0;
     headers_seen = 0;
     beats_seen = 0;
@@ -463,7 +482,7 @@ module tb_kvq_quant;
     wait_drained(WATCHDOG_CYCLES);
     repeat (IDLE_CYCLES) @(posedge clk);
 
-    if (freed != scenario.items.size() || headers_seen != scenario.headers.size() ||
+    if (freed != halves_total || headers_seen != scenario.headers.size() ||
         beats_seen != scenario.beats.size())
       fail_always($sformatf(
                   "stopped after %0d cycles: %0d of %0d items taken, %0d freed, %0d of %0d headers, %0d of %0d beats",
