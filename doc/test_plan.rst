@@ -207,12 +207,18 @@ so the monitor applies these rules:
   ``ENABLE`` with one posted) until that job's record is answered. A fatal
   halt suspends the rule until ``ENABLE`` is written after the unit clocks
   have stopped.
+* After a fatal halt the posted descriptors no longer hold the clocks. The
+  first edge without a unit clock edge after the halt began must come no
+  later than the third edge after the last R beat or B, counted from that
+  edge as edge 0. The monitor prints the measured edge of every halt and
+  fails a later one. Once ``STATUS`` has read ``HALTED`` = 1, a unit clock
+  edge from edge 3 on fails even if the clocks never stop.
 * The unit clocks tick together, and none stops while a read, W beat or B
   response is outstanding or a valid is high on AR, AW or W.
 * No unit clock ticks from the third edge after the one that ends the last
-  open job or outstanding transfer (a B or the last R beat), and from the
-  third edge of reset. These are the idle edges that ``top-standard``
-  reports.
+  open job or outstanding transfer (a B or the last R beat), once a halt has
+  drained, and from the third edge of reset. These are the idle edges that
+  ``top-standard`` reports.
 * A ``STATUS`` read with ``ASLEEP`` = 1 allows no unit clock edge from its
   access edge until the next write of ``DESC_TAIL`` or ``CTRL``, and a read
   with ``ASLEEP`` = 0 needs one on the edge before, at or after it.

@@ -2,3 +2,4 @@
 dv/common/shr_axi_if.sv
 dv/common/shr_apb_if.sv
 dv/common/shr_dv_pkg.sv
+dv/common/shr_power_core.sv

@@ -68,31 +68,12 @@ known-issues:
 	  $(MAKE) --no-print-directory top-$$test || echo "known issue: top-$$test still fails"; \
 	done
 
-# A run passes only when the simulator exits 0 and the closing line reports no
-# failure. Assertion failures of the checkers are added to the testbench's count.
-define top_test_rule
-.PHONY: top-$(call top_test_name,$(1))
-top-$(call top_test_name,$(1)): TEST_LOG := $(TB_BUILD)/$(call top_test_name,$(1)).log
-top-$(call top_test_name,$(1)):
-	@mkdir -p $(TB_BUILD)
-	@$(SIM) $(SIM_FLAGS) $(TB_SOURCES) --top tb_shr_attn --seed $(call top_test_seed,$(1)) \
-	  $(if $(filter random-start,$(call top_test_name,$(1))),$(call SIM_RANDOM_START,$(call top_test_seed,$(1)),shr_attn)) \
-	  +TEST=$(call top_test_name,$(1)) +SEED=$(call top_test_seed,$(1)) > $$(TEST_LOG) 2>&1; \
-	status=$$$$?; \
-	grep -e "ERROR" -e "target" -e "ulp" $$(TEST_LOG) | head -40; \
-	result=$$$$(grep "^$(call top_test_name,$(1)): [0-9]* passed, [0-9]* failed$$$$" $$(TEST_LOG)); \
-	assertions=$$$$(grep -c -e "^ERROR: dv/checkers" -e "^ERROR: rtl/" $$(TEST_LOG)); \
-	if [ -z "$$$$result" ]; then \
-	  echo "$(call top_test_name,$(1)): 0 passed, 1 failed (no result line in $$(TEST_LOG))"; \
-	  exit 1; \
-	fi; \
-	set -- $$$$result; passed=$$$$2; failed=$$$$(( $$$$4 + assertions )); \
-	if [ $$$$status -ne 0 ] && [ $$$$failed -eq 0 ]; then failed=1; fi; \
-	echo "$(call top_test_name,$(1)): $$$$passed passed, $$$$failed failed"; \
-	[ $$$$failed -eq 0 ]
-endef
+# The run and its pass rule are shared with the other block's testbench.
+include dv/common/top_test.mk
 
-$(foreach test,$(TOP_TEST_SEEDS),$(eval $(call top_test_rule,$(test))))
+TOP_TEST_SHOWN := -e "ERROR" -e "target" -e "ulp"
+
+$(foreach test,$(TOP_TEST_SEEDS),$(eval $(call shr_top_test_rule,top,$(test),tb_shr_attn,shr_attn,TB_SOURCES,$(TB_BUILD),TOP_TEST_SHOWN)))
 
 # The reference model writes its cases, and an independent NumPy version
 # recomputes them bit for bit.
