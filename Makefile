@@ -63,7 +63,8 @@ $(BUILD)/model/%.log: model/%.m
 # failure.
 UNITS ?=
 KVQ_MUTANT_TESTS := smoke random-mix-1 read-errors table-errors write-errors validation \
-  fatal-descriptor fatal-completion address-fault registers reset power
+  fatal-descriptor fatal-completion address-fault registers reset power back-to-back \
+  long-then-short table-error-reuse write-error-halves late-page-error
 .PHONY: mutants mutants-attn mutants-kvq kvq-mutant-check
 mutants: mutants-attn mutants-kvq
 

@@ -74,6 +74,27 @@ The model does not predict read traffic, error-capture registers, the
 interrupt or timing. The top-level testbench checks those against the
 specification's rules itself.
 
+Ring-level outcomes
+-------------------
+
+The scoreboard of the top-level testbench builds the outcomes that span jobs
+from the model's outcome of each job, with these rules:
+
+* Every posted descriptor is taken into the job table exactly once, in ring
+  order. A descriptor discarded at a halt takes no tag and is taken again
+  after the restart, so a job's tag is its place in ring order since reset,
+  modulo 8. ``ERR_INFO.JOB`` of a page, table or write error is the tag of
+  the failing job.
+* Records are written in ring order, one per descriptor, with the model's
+  record line. A second record for a descriptor lands on the next job's
+  slot and fails its comparison.
+* ``PERF_PAGES`` is the sum of the model's ``PAGES`` over the records whose
+  AW has been presented, so it is exact after read and write errors and
+  after a failed completion write.
+* After a descriptor read error, the jobs of the descriptors ahead of the
+  failed one complete before the halt and the others have no record until
+  the restart.
+
 NumPy check
 -----------
 

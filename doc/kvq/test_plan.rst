@@ -65,13 +65,25 @@ Checks in every test
        index``, after every expected line of the job is written, every
        burst of the job answered and every read of the job returned.
    * - Read order
-     - Descriptor reads on ID 64 inside the ring, one beat. Block-table reads
-       on ID 65, one beat, in ascending order for each table, never past the
-       beat holding entry n − 1. Page reads as 8-beat bursts in page order,
-       K then V, in address order, each once, only after both table beats
-       that map the page. Burst b of a half on an ID with ``ID mod 8 = b``,
-       and every burst of a half on one half-slot. Page reads in job order,
-       and block-table reads in job order among themselves.
+     - Descriptor reads on ID 64 inside the ring, one beat, at most eight
+       outstanding. Block-table reads on ID 65, one beat, at most eight
+       outstanding, in ascending order for each table, never past the beat
+       holding entry n − 1. Each source table beat is followed on the next AR
+       handshake by the destination beat of the same index, and no
+       destination beat comes without it. A pair past a job's first goes out
+       only once every earlier job with no fault has issued all of its pairs.
+       Page reads as 8-beat bursts in page order, K then V, in address order,
+       each once, only after both table beats that map the page. Burst b of
+       a half on an ID with ``ID mod 8 = b``, and every burst of a half on
+       one half-slot. Page reads in job order.
+   * - Tags and jobs in flight
+     - A job's tag is its place in ring order since reset, modulo 8, and
+       ``ERR_INFO.JOB`` is compared with it. A record can wait in the design's
+       queue before its AW shows, so at the port a job is taken to hold its
+       tag from its first read while its record's AW is not presented and a
+       read or burst of it is outstanding or a line of it is unwritten. At
+       most eight jobs hold a tag, and a job's first read must not come while
+       the job eight ahead of it holds the same tag.
    * - Reads of failed jobs
      - No read for a job that failed validation. No page read at or past the
        failing page of a table error or address fault, and none more than
@@ -83,7 +95,7 @@ Checks in every test
      - INCR bursts of 64-byte beats, 1 to 8 beats, no 512-byte crossing,
        ``axcache`` 3 and ``axprot`` 0, write ID 0 with every strobe set,
        ``wlast`` and ``rlast`` on the last beat, payloads held until ready,
-       no read ID reused while outstanding.
+       no page read ID reused while outstanding.
    * - Reset and ready levels
      - Valid, ready, ``pready``, ``pslverr`` and ``irq`` low in reset and in
        the two cycles after ``rst_n`` rises. No unit clock edge after that
@@ -106,11 +118,17 @@ Checks in every test
        W beat or B is outstanding, the edge of the last R beat or B counts
        as edge 0, the clocks must have stopped by edge 3 and stay stopped
        until a write posts a descriptor. The same idle rule holds once a
-       halt has drained. All four clocks tick together, and on every edge
-       with a transfer outstanding. Any miss fails the test.
+       halt has drained, and the stop that ends the drain is timed from the
+       last R beat or B by the same bound, with posted descriptors left
+       open. The monitor prints the measured edge of every halt. All four
+       clocks tick together, and on every edge with a transfer outstanding.
+       A ``STATUS`` read follows the engine's ``ASLEEP`` rule. Any miss
+       fails the test. The monitor is shared with the engine's testbench.
    * - Registers after jobs
      - ``COMP_TAIL`` and ``DESC_HEAD`` after each batch. The four counters
        against the traffic seen, in the tests that call for them.
+       ``PERF_PAGES`` must equal the sum of the model's ``PAGES`` over the
+       records presented on AW, also after read and write errors.
 
 Tests
 -----
@@ -142,23 +160,27 @@ Tests
      - Infinities, NaNs and subnormals placed in halves of ordinary values,
        values everywhere special, and extreme exponents.
    * - ``kvq-back-to-back``
-     - 32 one-page jobs in one batch, the format changing between them.
-       Prints the cycles a page from the first page beat to the last record.
+     - 64 one-page jobs posted together, the format changing between them,
+       300-cycle memory with no backpressure. Fails above 200 cycles a page
+       from the doorbell to the last record's response, and prints the
+       figure. ``STATUS`` is read throughout, and ``IN_FLIGHT`` must stay
+       within eight and within the jobs without a record.
    * - ``kvq-same-frame``
      - Two pages of one job and a page of the next job on destination
        frames already written in the batch. Each line is compared in the
        order its writes must land.
    * - ``kvq-random-mix-1``, ``-2``, ``-3``
-     - 28 random jobs in batches of one to six, with random stalls on every
-       channel, reordered and interleaved read bursts and long ``awready``
-       holds. Mix 3 adds random faults of every kind.
+     - 48 random jobs, half of them one page long, in batches of one to six
+       or eight to twelve, so that eight jobs are in flight, with random
+       stalls on every channel, reordered and interleaved read bursts and
+       long ``awready`` holds. Mix 3 adds random faults of every kind.
    * - ``kvq-validation``
      - Each validation rule between clean jobs, with its status, ``PAGES``
        = 0, its record in job order and no read for it.
    * - ``kvq-read-errors``
      - SLVERR and DECERR on a K and on a V burst at the first, a middle and
-       the last page, on the second of five jobs, so that four are in
-       flight and a fifth waits. The later jobs are checked bit for bit,
+       the last page, on the second of nine jobs, so that eight are in
+       flight and a ninth waits. The later jobs are checked bit for bit,
        and the capture registers after each batch.
    * - ``kvq-table-errors``
      - Block-table errors on either table at the first, a middle and the last
@@ -235,6 +257,43 @@ Tests
        ``COMP_HEAD`` + 3, ``COMP_TAIL`` and ``DESC_HEAD`` must match,
        ``IN_FLIGHT`` must be 0, the clocks must run while descriptors wait,
        and every unread record must still be in memory.
+   * - ``kvq-long-then-short``
+     - Jobs of 100, 70, 49 and 33 pages, each followed by seven one-page
+       jobs, then two long jobs among one-page jobs, under random stalls on
+       every channel. The one-page jobs' first pairs fill the pairs in
+       flight while the long job still needs its later pairs.
+   * - ``kvq-desc-error-window``
+     - Eight descriptors posted together, the first, the fourth or the last
+       answered with SLVERR with the block idle, or with DECERR while a
+       24-page job runs. Software writes ``ENABLE`` = 1 either as soon as
+       the failing beat is seen, while the halt drains, or after the halt.
+       No descriptor read may be issued more than eight cycles after the
+       failing beat. At
+       ``HALTED`` no descriptor read is outstanding, the jobs ahead of the
+       failed descriptor have their records and the others none, and
+       ``CTRL``, ``FATAL_INFO``, ``DESC_HEAD`` and the capture registers are
+       checked. After the restart every descriptor completes once. Fails if
+       no early write lands with descriptor reads outstanding.
+   * - ``kvq-table-error-reuse``
+     - Source and destination table errors and address faults that close a
+       job of 17 to 48 pages at page 0, or at page 16 for a table error on
+       beat 1, while a later pair of it is in flight, followed by nine
+       one-page jobs that take its tag at once. Zero to seven jobs go ahead
+       of it, so that its tag varies, with and without backpressure.
+       ``ERR_INFO.JOB`` is checked for the table errors.
+   * - ``kvq-write-error-halves``
+     - A K write error (SLVERR and DECERR in turn) on page 1 of a
+       twelve-page job, its response delayed one cycle more in every run,
+       until the failing response has landed at each of the eight burst
+       positions of a half in issue. The job's page reads must end at a half
+       boundary and stay within eight halves and a table pair after the
+       response. Fails if a position is missed in 160 runs.
+   * - ``kvq-late-page-error``
+     - Sixteen one-page jobs posted together, five of them failing on the
+       last beat of K or V or the first beat of V, so that the error arrives
+       after the job's last half is issued. Once in order with no
+       backpressure, with the capture registers checked, and once under
+       random stalls with reordered bursts.
    * - ``kvq-tail-fetch``
      - One job rung, then more posted and rung at steps from its
        descriptor's AR to a few cycles past its data, so that ``DESC_TAIL``
@@ -262,7 +321,7 @@ Design review findings
      - ``ERROR_SRC_TABLE``, ``ERROR_DST_TABLE`` positions
    * - 3: failed job freed its tag with reads outstanding, write error did
        not stop the reader
-     - ``kvq-read-errors`` (four jobs in flight and a fifth waiting); the
+     - ``kvq-read-errors`` (eight jobs in flight and a ninth waiting); the
        scoreboard refuses a record with a read of its job outstanding;
        ``kvq-write-error-long``
      - ``four_jobs_in_flight``
@@ -285,6 +344,25 @@ Design review findings
    * - 10: address fault tested the frame start only
      - ``kvq-address-fault``
      - ``address_fault_wrap``
+   * - 11: pair store full of later jobs' first pairs starved the head job
+     - ``kvq-long-then-short``; the pair order check
+     - ``kvq_outstanding`` table bins
+   * - 12: descriptor read error with other descriptor reads in flight
+     - ``kvq-desc-error-window``
+     - ``kvq_outstanding`` descriptor bins, ``descriptor_read_error``
+   * - 13: dropped table pair outlived its job and its tag
+     - ``kvq-table-error-reuse``; the scoreboard refuses a record with a
+       table read of its job outstanding, and a read that belongs to no job
+     - ``tag_reused_at_once``
+   * - 14: budget misstated two bounds
+     - ``kvq-back-to-back``
+     - ``kvq_outstanding`` job bins
+   * - 15: reader stop mid-half left a half incomplete
+     - ``kvq-write-error-halves``
+     -
+   * - 16: late read error placed a second end marker
+     - ``kvq-late-page-error``
+     -
 
 Finding 6 (7-bit read IDs) is met by the ports and checked by every read.
 
@@ -331,5 +409,11 @@ over its Verilator runs of every test.
        read stream, a wrap of the half-slot ring from slot 7 to 0,
        interleaved and reordered R beats, W ahead of AW, four jobs in flight,
        a doorbell during a completion write, a reset in mid-traffic, pages
-       sharing a destination frame
+       sharing a destination frame, a job's first read within 24 cycles of
+       the record AW of the job eight ahead of it (a tag reused at once)
+     - 1
+   * - ``kvq_outstanding``
+     - Reads outstanding on ID 64, reads outstanding on ID 65, and jobs
+       holding a tag as the port shows them, each at 1 to 8, sampled as the
+       count rises. Bin 8 of ID 65 is four pairs in flight
      - 1

@@ -2,7 +2,7 @@
 
 class shr_kvq_coverage;
 
-  localparam int EVENT_COUNT = 27;
+  localparam int EVENT_COUNT = 28;
   localparam int INPUT_GOAL = 2;
 
   // COVERGROUPS
@@ -30,6 +30,14 @@ class shr_kvq_coverage;
     slot_cp: coverpoint slot {bins slots[] = {[0 : 7]};}
   endgroup
 
+  // Reads outstanding on IDs 64 and 65 at the port, and jobs seen in flight,
+  // each sampled as it rises.
+  covergroup outstanding_cg with function sample (int kind, int level);
+    kind_cp: coverpoint kind {bins kinds[] = {[0 : 2]};}
+    level_cp: coverpoint level {bins levels[] = {[1 : 8]};}
+    kind_level_cx: cross kind_cp, level_cp;
+  endgroup
+
   covergroup event_cg with function sample (int index);
     event_cp: coverpoint index {bins events[] = {[0 : EVENT_COUNT - 1]};}
   endgroup
@@ -43,6 +51,8 @@ class shr_kvq_coverage;
   shr_cover_bins error_bins;
   shr_cover_bins position_bins;
   shr_cover_bins slot_bins;
+  shr_cover_bins outstanding_bins;
+  string outstanding_kinds[3] = '{"descriptor", "table", "jobs"};
 
   function new();
     kvq_format_class_e format;
@@ -56,6 +66,7 @@ class shr_kvq_coverage;
     error_cg = new();
     slot_cg = new();
     event_cg = new();
+    outstanding_cg = new();
 
     event_names = '{
         "bad_opcode",
@@ -84,7 +95,8 @@ class shr_kvq_coverage;
         "four_jobs_in_flight",
         "doorbell_during_completion",
         "reset_mid_traffic",
-        "shared_destination_frame"
+        "shared_destination_frame",
+        "tag_reused_at_once"
     };
     if (event_names.size() != EVENT_COUNT)
       $error("%0d event points, meant %0d", event_names.size(), EVENT_COUNT);
@@ -128,6 +140,12 @@ class shr_kvq_coverage;
 
     slot_bins = new("kvq_slot");
     for (int slot = 0; slot < 8; slot++) slot_bins.add($sformatf("slot_%0d", slot), 4);
+
+    outstanding_bins = new("kvq_outstanding");
+    foreach (outstanding_kinds[kind]) begin
+      for (int level = 1; level <= 8; level++)
+      outstanding_bins.add($sformatf("%s_%0d", outstanding_kinds[kind], level), 1);
+    end
   endfunction
 
   // BIN NAMES
@@ -156,6 +174,16 @@ class shr_kvq_coverage;
   function void sample_slot(int slot);
     slot_cg.sample(slot);
     slot_bins.hit($sformatf("slot_%0d", slot));
+  endfunction
+
+  // Descriptor reads, table reads or jobs in flight reaching a level.
+  function void sample_outstanding(string kind, int level);
+    foreach (outstanding_kinds[index]) begin
+      if (outstanding_kinds[index] != kind) continue;
+      if (level > 8) return;
+      outstanding_cg.sample(index, level);
+      outstanding_bins.hit($sformatf("%s_%0d", kind, level));
+    end
   endfunction
 
   function void sample_input(bit e5m2, kvq_input_e input_class);
@@ -225,6 +253,7 @@ class shr_kvq_coverage;
     error_bins.report();
     position_bins.report();
     slot_bins.report();
+    outstanding_bins.report();
   endfunction
 
 endclass

@@ -472,7 +472,7 @@ class shr_kvq_env;
   task check_idle(string when, int cycles = 200);
     longint unsigned edges;
     repeat (8) @(posedge axi.clk);
-    registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_0077);
+    registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_00f7);
     edges = shr_kvq_power_pkg::all_unit_edges();
     repeat (cycles) @(posedge axi.clk);
     if (shr_kvq_power_pkg::all_unit_edges() != edges) begin
@@ -499,21 +499,13 @@ class shr_kvq_env;
     if (apb.irq !== 1'b0) scoreboard.error("irq still high after clearing IRQ_STATUS");
   endtask
 
-  // Counters against the traffic the monitor saw since the last reset or clear.
-  task check_counters(bit pages_exact = 1);
-    logic [31:0] value;
+  // Counters against the traffic the monitor saw since the last reset or
+  // clear. PERF_PAGES is the sum of the model's PAGES over the records issued.
+  task check_counters();
     registers.check(KVQ_REG_PERF_READ_BEATS, 32'(scoreboard.read_beats));
     registers.check(KVQ_REG_PERF_WRITE_BEATS, 32'(scoreboard.write_beats));
     registers.check(KVQ_REG_PERF_JOBS, 32'(scoreboard.perf_jobs));
-    registers.read(KVQ_REG_PERF_PAGES, value);
-    if (pages_exact ? value != 32'(scoreboard.perf_pages) : value < 32'(scoreboard.perf_pages)) begin
-      scoreboard.error($sformatf(
-                       "PERF_PAGES reads %0d, expected %s%0d",
-                       value,
-                       pages_exact ? "" : "at least ",
-                       scoreboard.perf_pages
-                       ));
-    end
+    registers.check(KVQ_REG_PERF_PAGES, 32'(scoreboard.perf_pages));
   endtask
 
   // Final checks and the closing line.
@@ -523,7 +515,7 @@ class shr_kvq_env;
       scoreboard.error($sformatf("%0d reads outstanding at the end", monitor.reads_outstanding()));
     end
     scoreboard.report_jobs();
-    registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_0077);
+    registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_00f7);
     scoreboard.coverage.report(test_name);
     if (scoreboard.errors != 0) $error("%s failed", test_name);
     $display("%s: %0d passed, %0d failed", test_name, scoreboard.passes, scoreboard.errors);

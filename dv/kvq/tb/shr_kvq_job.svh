@@ -182,6 +182,8 @@ endclass
 class shr_kvq_job;
 
   int number;  // order of posting in the test
+  int take_index;  // order of posting since reset, in which jobs take tags
+  int tag;
   shr_kvq_job_item item;
   shr_kvq_desc desc;
   shr_kvq_expect expect_;
@@ -219,7 +221,9 @@ class shr_kvq_job;
 
   // COMPLETION
   longint unsigned doorbell_cycle;
-  longint unsigned record_cycle;
+  longint unsigned first_read_cycle;
+  longint unsigned record_issue_cycle;  // first cycle its record's AW is presented
+  longint unsigned record_cycle;  // its record's B
   bit rung;
   bit completed;
   int comp_index;
@@ -245,6 +249,8 @@ class shr_kvq_job;
     rung = 0;
     completed = 0;
     comp_index = -1;
+    first_read_cycle = 0;
+    record_issue_cycle = 0;
   endfunction
 
   function int tokens_of(int page);
@@ -253,6 +259,11 @@ class shr_kvq_job;
 
   function bit valid_job();
     return expect_.page_count != 0;
+  endfunction
+
+  // A job that reads every page and table beat: no fault of any kind placed.
+  function bit clean();
+    return valid_job() && expect_.status == 8'h00 && item.fault == FAULT_NONE;
   endfunction
 
 endclass

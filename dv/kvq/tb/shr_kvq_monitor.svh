@@ -6,7 +6,8 @@ class shr_kvq_monitor;
   virtual shr_apb_if apb;
   shr_kvq_scoreboard scoreboard;
 
-  shr_kvq_read reads[int];  // by ID
+  shr_kvq_read reads[int][$];  // by ID, in issue order
+  int outstanding;  // reads with beats to come
   shr_kvq_write_beats addresses[$];  // AW taken, W not complete
   shr_line_t early_beats[$];
   bit early_last[$];
@@ -31,6 +32,8 @@ class shr_kvq_monitor;
   logic [2:0] irq_enable;  // mirror of IRQ_ENABLE kept by the environment
   bit trace;
 
+  localparam int READS_PER_ID = 8;  // on IDs 64 and 65
+
   // payloads held while valid waits for ready
   bit ar_waiting;
   bit aw_waiting;
@@ -39,7 +42,11 @@ class shr_kvq_monitor;
   logic [70:0] aw_held;
   logic [575:0] w_held;
   longint unsigned read_order;
-  longint unsigned ar_order[int];  // position in AR order of each outstanding ID
+
+  // BLOCK-TABLE PAIRS
+  // A source table beat must be followed on the very next AR handshake by the
+  // destination beat of the same index of the same job.
+  shr_kvq_read pair_source;
 
   function new(virtual shr_axi_if axi, virtual shr_apb_if apb, shr_kvq_scoreboard scoreboard);
     this.axi = axi;
@@ -53,7 +60,8 @@ class shr_kvq_monitor;
 
   function void abandon();
     reads.delete();
-    ar_order.delete();
+    outstanding = 0;
+    pair_source = null;
     addresses.delete();
     early_beats.delete();
     early_last.delete();
@@ -76,7 +84,12 @@ class shr_kvq_monitor;
   endfunction
 
   function int reads_outstanding();
-    return reads.size();
+    return outstanding;
+  endfunction
+
+  function int reads_on(int id);
+    if (!reads.exists(id)) return 0;
+    return reads[id].size();
   endfunction
 
   // A completion record has its AW or W taken and its B not yet taken.
@@ -161,6 +174,11 @@ class shr_kvq_monitor;
     if (w_waiting && (!axi.wvalid || w_now !== w_held)) begin
       scoreboard.error("W changed or dropped before wready");
     end
+    if (axi.awvalid === 1'b1 && !aw_waiting && scoreboard.in_range(
+            64'(axi.awaddr), scoreboard.comp_base, 64 * scoreboard.comp_size
+        )) begin
+      scoreboard.observe_record_issue(axi.cycle);
+    end
     ar_waiting = axi.arvalid && !axi.arready;
     aw_waiting = axi.awvalid && !axi.awready;
     w_waiting = axi.wvalid && !axi.wready;
@@ -191,6 +209,8 @@ class shr_kvq_monitor;
   endfunction
 
   // READS
+  // Page IDs carry one burst at a time. IDs 64 and 65 carry up to eight reads
+  // each, answered in issue order on the ID.
   function void check_read_address();
     shr_kvq_read read;
     int id;
@@ -198,12 +218,50 @@ class shr_kvq_monitor;
     id = int'(axi.arid);
     check_burst("AR", 64'(axi.araddr), int'(axi.arlen), int'(axi.arsize), int'(axi.arburst),
                 int'(axi.arcache), int'(axi.arprot));
-    if (reads.exists(id)) scoreboard.error($sformatf("read ID %0d reused while outstanding", id));
+    if (id < 64 && reads_on(id) > 0)
+      scoreboard.error($sformatf("read ID %0d reused while outstanding", id));
     read = scoreboard.observe_read(id, 64'(axi.araddr), int'(axi.arlen) + 1, axi.cycle);
-    reads[id] = read;
-    ar_order[id] = read_order++;
+    read.order = read_order++;
+    check_pair(read);
+    reads[id].push_back(read);
+    outstanding++;
+    if (id >= 64) begin
+      if (reads_on(id) > READS_PER_ID) begin
+        scoreboard.error(
+            $sformatf("%0d reads outstanding on ID %0d, at most %0d", reads_on(id), id, READS_PER_ID
+            ));
+      end
+      scoreboard.coverage.sample_outstanding(id == 64 ? "descriptor" : "table", reads_on(id));
+    end
     if (trace) begin
       $display("%0d: AR id %0d at %h, %0d beats", axi.cycle, id, read.addr, read.beats);
+    end
+  endfunction
+
+  // Both beats of a pair on consecutive AR handshakes, source first.
+  function void check_pair(shr_kvq_read read);
+    if (pair_source != null) begin
+      if (!read.is_table || !read.destination || read.job != pair_source.job ||
+          read.beat != pair_source.beat) begin
+        scoreboard.error($sformatf(
+                         "source table beat %0d of job %0d not followed by its destination beat (next AR at %h, ID %0d)",
+                         pair_source.beat,
+                         pair_source.job.number,
+                         read.addr,
+                         read.id
+                         ));
+      end
+      pair_source = null;
+      return;
+    end
+    if (read.is_table && read.destination) begin
+      scoreboard.error($sformatf(
+                       "destination table beat %0d of job %0d without its source beat just before",
+                       read.beat,
+                       read.job.number
+                       ));
+    end else if (read.is_table) begin
+      pair_source = read;
     end
   endfunction
 
@@ -212,14 +270,15 @@ class shr_kvq_monitor;
     int id;
     if (!(axi.rvalid && axi.rready)) return;
     id = int'(axi.rid);
-    if (!reads.exists(id)) begin
+    if (reads_on(id) == 0) begin
       scoreboard.error($sformatf("R beat for ID %0d with no read outstanding", id));
       return;
     end
-    read = reads[id];
+    read = reads[id][0];
     foreach (reads[other]) begin
-      if (other != id && reads[other].received > 0) scoreboard.coverage.hit("r_beats_interleaved");
-      if (read.received + 1 == read.beats && ar_order[other] < ar_order[id]) begin
+      if (other == id || reads[other].size() == 0) continue;
+      if (reads[other][0].received > 0) scoreboard.coverage.hit("r_beats_interleaved");
+      if (read.received + 1 == read.beats && reads[other][0].order < read.order) begin
         scoreboard.coverage.hit("r_bursts_reordered");
       end
     end
@@ -233,8 +292,8 @@ class shr_kvq_monitor;
     end
     scoreboard.observe_read_beat(read, axi.rresp, axi.cycle);
     if (read.received >= read.beats) begin
-      reads.delete(id);
-      ar_order.delete(id);
+      void'(reads[id].pop_front());
+      outstanding--;
     end
   endfunction
 

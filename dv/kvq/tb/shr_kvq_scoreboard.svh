@@ -14,8 +14,12 @@ class shr_kvq_read;
   shr_kvq_job job;  // null for a descriptor read
   bit is_page;
   bit is_table;
+  bit destination;  // destination table beat
+  int beat;  // table beat
   int page;
   int half;
+  longint unsigned order;  // position in AR order
+  longint unsigned cycle;  // of the AR handshake
 endclass
 
 class shr_kvq_write;
@@ -50,11 +54,15 @@ class shr_kvq_scoreboard extends shr_error_sink;
   int next_comp_index;
 
   // JOBS
-  shr_kvq_job jobs[$];  // every job posted, in ring order
+  shr_kvq_job jobs[$];  // every job posted since reset, in ring order, which is tag order
   shr_kvq_job pending[$];  // rung and without a record, in job order
   int page_read_job;  // number of the job whose page reads were last seen
-  int table_read_job;  // the same for block-table reads
   int completed_jobs;
+
+  // Jobs take the eight tags in turn. A first read within this many cycles
+  // of the record AW of the job eight ahead counts as a tag reused at once.
+  localparam int TAGS = 8;
+  localparam int TAG_REUSE_CYCLES = 24;
 
   // EXPECTED MEMORY
   // Lines to be written, by line index, in the order they must land: pages
@@ -74,6 +82,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
   longint unsigned page_bytes_read;
   longint unsigned table_bytes_read;
   longint unsigned desc_bytes_read;
+  longint unsigned last_desc_read_cycle;
 
   // counters since the last reset or clear
   longint unsigned perf_jobs;
@@ -109,7 +118,6 @@ class shr_kvq_scoreboard extends shr_error_sink;
 
   function void clear_traffic();
     page_read_job   = -1;
-    table_read_job  = -1;
     next_comp_index = 0;
     writes_open.delete();
     last_slot = -1;
@@ -122,6 +130,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
     page_bytes_read = 0;
     table_bytes_read = 0;
     desc_bytes_read = 0;
+    last_desc_read_cycle = 0;
     perf_jobs = 0;
     perf_pages = 0;
   endfunction
@@ -151,6 +160,8 @@ class shr_kvq_scoreboard extends shr_error_sink;
   function void add_job(shr_kvq_job job);
     shr_kvq_expect expect_;
     expect_ = job.expect_;
+    job.tag = jobs.size() % TAGS;
+    job.take_index = jobs.size();
     jobs.push_back(job);
     foreach (expect_.lines[i]) begin
       shr_kvq_line_slot slot;
@@ -209,6 +220,86 @@ class shr_kvq_scoreboard extends shr_error_sink;
     end
   endfunction
 
+  // Only the first pair of a later job may go out ahead of pairs still due
+  // from an earlier job. The rule is checked against earlier jobs that read
+  // every table beat, those with no fault of any kind.
+  function void order_pairs(shr_kvq_job job, int beat);
+    foreach (jobs[i]) begin
+      shr_kvq_job earlier;
+      earlier = jobs[i];
+      if (earlier.number >= job.number) break;
+      if (!earlier.clean() || !earlier.rung) continue;
+      if (earlier.src_beats_read < earlier.table_beats) begin
+        error($sformatf(
+              "job %0d read its table beat %0d with job %0d at beat %0d of %0d",
+              job.number,
+              beat,
+              earlier.number,
+              earlier.src_beats_read,
+              earlier.table_beats
+              ));
+        return;
+      end
+    end
+  endfunction
+
+  // A job holds its tag from before its first read until its record is
+  // issued, and takes the tag of the job eight ahead of it. The record can be
+  // queued in the design before its AW shows, so a job counts as holding its
+  // tag at the port only while its record is not presented and it still has
+  // a read or burst outstanding or a line to write, which no issued record
+  // allows.
+  function bit holds_tag(shr_kvq_job job);
+    if (job.first_read_cycle == 0 || job.record_issue_cycle != 0) return 0;
+    return job.reads_open > 0 || job.bursts_open > 0 || job.lines_open > 0;
+  endfunction
+
+  function void first_read(shr_kvq_job job, longint unsigned cycle);
+    shr_kvq_job ahead;
+    int holding;
+    if (job.first_read_cycle != 0) return;
+    job.first_read_cycle = cycle;
+    holding = 0;
+    foreach (pending[i]) if (holds_tag(pending[i])) holding++;
+    coverage.sample_outstanding("jobs", holding);
+    if (holding > TAGS) begin
+      error($sformatf("%0d jobs hold a tag at cycle %0d, at most %0d", holding, cycle, TAGS));
+    end
+    if (job.take_index < TAGS) return;
+    ahead = jobs[job.take_index-TAGS];
+    if (holds_tag(ahead) || (ahead.valid_job() && ahead.first_read_cycle == 0)) begin
+      error($sformatf(
+            "job %0d (tag %0d) read at cycle %0d while job %0d on the same tag had transfers to come",
+            job.number,
+            job.tag,
+            cycle,
+            ahead.number
+            ));
+    end else if (ahead.record_issue_cycle != 0 && cycle - ahead.record_issue_cycle <= TAG_REUSE_CYCLES) begin
+      coverage.hit("tag_reused_at_once");
+    end
+  endfunction
+
+  // The record of the next job without one is presented on AW.
+  function void observe_record_issue(longint unsigned cycle);
+    foreach (pending[i]) begin
+      shr_kvq_job job;
+      shr_kvq_job behind;
+      job = pending[i];
+      if (job.record_issue_cycle != 0) continue;
+      job.record_issue_cycle = cycle;
+      perf_pages += job.expect_.pages;
+      if (job.take_index + TAGS < jobs.size()) begin
+        behind = jobs[job.take_index+TAGS];
+        if (behind.first_read_cycle != 0 && behind.first_read_cycle <= cycle &&
+            cycle - behind.first_read_cycle <= TAG_REUSE_CYCLES)
+          coverage.hit("tag_reused_at_once");
+      end
+      return;
+    end
+    error("completion record presented with no job waiting for one");
+  endfunction
+
   // READS
   function shr_kvq_read observe_read(int id, longint unsigned addr, int beats,
                                      longint unsigned cycle);
@@ -216,11 +307,13 @@ class shr_kvq_scoreboard extends shr_error_sink;
     read = new();
     read.id = id;
     read.addr = addr;
+    read.cycle = cycle;
     read.beats = beats;
     read.received = 0;
     bytes_read += 64 * beats;
     if (id == 64) begin
       coverage.hit("descriptor_read");
+      last_desc_read_cycle = cycle;
       desc_bytes_read += 64 * beats;
       if (!in_range(addr, desc_base, 64 * desc_size) || beats != 1 || addr % 64 != 0) begin
         error($sformatf("descriptor read at %h of %0d beats outside the ring", addr, beats));
@@ -247,9 +340,12 @@ class shr_kvq_scoreboard extends shr_error_sink;
     end
     read.job = job;
     read.is_table = 1;
+    read.destination = destination;
+    read.beat = beat;
     job.reads_open++;
     job.bytes_read += 64 * read.beats;
-    order_reads(job, "block-table read", table_read_job);
+    first_read(job, read.cycle);
+    if (!destination && beat > 0) order_pairs(job, beat);
     if (read.beats != 1 || read.addr % 64 != 0) begin
       error($sformatf("block-table read at %h of %0d beats", read.addr, read.beats));
     end
@@ -289,6 +385,7 @@ class shr_kvq_scoreboard extends shr_error_sink;
     end
     read.job = job;
     read.is_page = 1;
+    first_read(job, read.cycle);
     read.page = index / 16;
     read.half = index / 8 % 2;
     burst = index % 8;
@@ -649,7 +746,6 @@ class shr_kvq_scoreboard extends shr_error_sink;
       coverage.hit(resp == 2'b11 ? "completion_decerr" : "completion_slverr");
     end else begin
       perf_jobs++;
-      perf_pages += job.expect_.pages;
       if (job.desc.irq) irq_expected |= KVQ_IRQ_DONE;
       if (job.expect_.status != 8'h00) irq_expected |= KVQ_IRQ_ERROR;
       coverage.sample_job(job);

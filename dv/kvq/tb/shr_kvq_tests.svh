@@ -50,6 +50,11 @@ class shr_kvq_tests;
       "desc-wrap": desc_wrap();
       "comp-full": comp_full();
       "tail-fetch": tail_fetch();
+      "long-then-short": long_then_short();
+      "desc-error-window": desc_error_window();
+      "table-error-reuse": table_error_reuse();
+      "write-error-halves": write_error_halves();
+      "late-page-error": late_page_error();
       default: scoreboard.error($sformatf("no test named %s", name));
     endcase
     env.check_interrupts();
@@ -205,20 +210,45 @@ class shr_kvq_tests;
     env.run_batch();
   endtask
 
-  // One-page jobs back to back with the format changing between them.
+  // One-page jobs posted together, the format changing between them, against
+  // the 300-cycle memory with no backpressure. Fails above the cycles a page
+  // from the doorbell to the last record's response.
   task back_to_back();
-    localparam int JOBS = 32;
+    localparam int JOBS = 64;
+    localparam real PAGE_CYCLES = 200.0;
     shr_kvq_job jobs[$];
     longint unsigned cycles;
+    real per_page;
+    logic [31:0] status;
+    int most;
+    env.axi_memory.backpressure = 0;
     for (int index = 0; index < JOBS; index++) begin
       jobs.push_back(post_of(
                      index % 3 == 0 ? DATA_WIDE : DATA_HASHED, index % 2, 1, env.rng.range(1, 16)));
     end
-    env.run_batch();
-    cycles = jobs[JOBS-1].record_cycle - jobs[0].first_page_beat;
+    env.doorbell();
+
+    // STATUS.IN_FLIGHT stays within eight and within the jobs still open
+    most = 0;
+    while (scoreboard.pending_jobs() > 0 && env.axi.cycle - env.doorbell_cycle < 100000) begin
+      int open;
+      open = scoreboard.pending_jobs();
+      env.registers.read(KVQ_REG_STATUS, status);
+      if (int'(status[7:4]) > most) most = int'(status[7:4]);
+      if (status[7:4] > 4'd8 || int'(status[7:4]) > open) begin
+        scoreboard.error($sformatf("STATUS.IN_FLIGHT %0d with %0d jobs open", status[7:4], open));
+      end
+    end
+    env.wait_jobs();
+    $display("back-to-back: STATUS.IN_FLIGHT read %0d at most", most);
+    if (!jobs[JOBS-1].completed) return;
+    cycles   = jobs[JOBS-1].record_cycle - jobs[0].doorbell_cycle;
+    per_page = real'(cycles) / real'(JOBS);
     $display(
-        "back-to-back: %0d one-page jobs in %0d cycles from the first page beat to the last record, %.1f cycles a page",
-        JOBS, cycles, real'(cycles) / real'(JOBS));
+        "back-to-back: %0d one-page jobs in %0d cycles from the doorbell to the last record, %.1f cycles a page (target at most %.0f)",
+        JOBS, cycles, per_page, PAGE_CYCLES);
+    if (per_page > PAGE_CYCLES) scoreboard.error("one-page jobs miss their cycles-a-page target");
+    env.check_counters();
   endtask
 
   // Pages of one job, and of two jobs, on the same destination frame: the
@@ -237,8 +267,12 @@ class shr_kvq_tests;
   endtask
 
   // Random jobs in random batches under backpressure on every channel, with
-  // bursts returned out of order and their beats interleaved.
+  // bursts returned out of order and their beats interleaved. Half the jobs
+  // are one page long and batches reach twelve, so that eight are in flight.
+  // The page count is drawn here and fixed inline, because the other
+  // simulator takes a dist as a hard choice of one range.
   task random_mix(bit with_faults);
+    localparam int JOBS = 48;
     int jobs;
     env.axi_memory.backpressure = 1;
     env.axi_memory.interleave = 1;
@@ -247,25 +281,28 @@ class shr_kvq_tests;
       env.axi_memory.stall_percent[i] = env.rng.range(5, 40);
     env.axi_memory.aw_hold_percent = env.rng.chance(50) ? 2 : 0;
     jobs = 0;
-    while (jobs < 28) begin
+    while (jobs < JOBS) begin
       int batch;
-      batch = env.rng.range(1, 6);
+      batch = env.rng.chance(50) ? env.rng.range(8, 12) : env.rng.range(1, 6);
       repeat (batch) begin
         shr_kvq_job_item item;
+        int pages;
         bit done;
-        item = env.new_item();
+        pages = env.rng.chance(50) ? 1 : env.rng.range(1, 24);
+        item  = env.new_item();
         item.c_pages_dist.constraint_mode(0);
         if (with_faults) begin
           item.c_fault.constraint_mode(0);
           done = item.randomize() with {
-            pages <= 24;
+            pages inside {[1 : 24]};
+            fault != FAULT_VALIDATION -> pages == local:: pages;
             fault dist {
               FAULT_NONE := 6,
               [FAULT_VALIDATION : FAULT_WRITE_TRAILER] := 4
             };
           };
         end else begin
-          done = item.randomize() with {pages <= 24;};
+          done = item.randomize() with {pages == local:: pages;};
         end
         if (!done) scoreboard.error("job item did not randomize");
         void'(env.post_item(item));
@@ -273,12 +310,13 @@ class shr_kvq_tests;
       end
       env.run_batch();
     end
-    env.check_counters(!with_faults);
+    env.check_counters();
   endtask
 
   `include "shr_kvq_tests_errors.svh"
   `include "shr_kvq_tests_system.svh"
   `include "shr_kvq_tests_timing.svh"
   `include "shr_kvq_tests_rings.svh"
+  `include "shr_kvq_tests_short.svh"
 
 endclass

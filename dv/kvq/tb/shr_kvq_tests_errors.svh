@@ -31,8 +31,8 @@ endfunction
 task check_capture(bit write, bit decerr, int job_tag, int source, longint unsigned addr);
   logic [31:0] expected;
   expected = 32'h1 | (32'(write) << 1) | (32'(decerr ? 2'b11 : 2'b10) << 2) |
-        (32'(job_tag % 4) << 4) | (32'(source) << 8);
-  env.registers.check(KVQ_REG_ERR_INFO, expected, source == 0 ? 32'h0000_0f0f : 32'h0000_0f3f);
+        (32'(job_tag) << 4) | (32'(source) << 8);
+  env.registers.check(KVQ_REG_ERR_INFO, expected, source == 0 ? 32'h0000_0f0f : 32'h0000_0f7f);
   env.registers.check(KVQ_REG_ERR_ADDR_LO, 32'(addr));
   env.registers.check(KVQ_REG_ERR_ADDR_HI, 32'(addr >> 32), 32'h0000_00ff);
   env.registers.write(KVQ_REG_ERR_INFO, 32'd0);
@@ -66,7 +66,7 @@ endtask
 
 // READ ERRORS ON K AND V
 // SLVERR and DECERR at the first, a middle and the last page, each on the
-// second of five jobs, so that four are in flight and a fifth waits.
+// second of nine jobs, so that eight are in flight and a ninth waits.
 task read_errors();
   kvq_fault_e faults[2] = '{FAULT_READ_KEY, FAULT_READ_VALUE};
   kvq_position_e position;
@@ -77,7 +77,7 @@ task read_errors();
         shr_kvq_job failing;
         void'(env.post_item(clean_item(6)));
         failing = env.post_item(fault_item(faults[i], position, decerr, 6, 20));
-        repeat (3) void'(env.post_item(clean_item(10)));
+        repeat (7) void'(env.post_item(clean_item(6)));
         env.run_batch();
         check_read_capture(failing);
       end
@@ -92,7 +92,7 @@ task check_read_capture(shr_kvq_job job);
   shr_kvq_job_item item;
   item = job.item;
   base = job.src_frames[item.fault_page] + (item.fault == FAULT_READ_VALUE ? 4096 : 0);
-  check_capture(0, item.decerr, job.number, item.fault == FAULT_READ_VALUE ? 4 : 3,
+  check_capture(0, item.decerr, job.tag, item.fault == FAULT_READ_VALUE ? 4 : 3,
                 base + 512 * (item.error_beat / 8));
 endtask
 
@@ -111,7 +111,7 @@ task table_errors();
         failing = env.post_item(fault_item(faults[i], position, decerr, 33, 64));
         void'(env.post_item(clean_item(8)));
         env.run_batch();
-        check_capture(0, decerr, failing.number, i + 1,
+        check_capture(0, decerr, failing.tag, i + 1,
                       (i == 0 ? failing.desc.src_table : failing.desc.dst_table) +
                         64 * failing.item.fault_beat);
       end
@@ -162,11 +162,12 @@ task write_errors();
           FAULT_WRITE_VALUE: addr += 2048 + 512 * (item.error_beat % 4);
           default: addr += 4096;
         endcase
-        check_capture(1, decerr, failing.number, i + 1, addr);
+        check_capture(1, decerr, failing.tag, i + 1, addr);
       end
       position = position.next();
     end
   end
+  env.check_counters();
 endtask
 
 // A write error early in a long job stops its reads: the bytes read for the
@@ -240,6 +241,7 @@ task check_halt(int index, bit completion, int head);
     waited++;
   end while (!status[1] && waited < 2000);
   if (!status[1]) scoreboard.error("the block did not halt");
+  if (env.monitor.reads_on(64) != 0) scoreboard.error("halted with a descriptor read outstanding");
   env.registers.check(KVQ_REG_CTRL, 32'd0, 32'h0000_0001);
   env.registers.check(KVQ_REG_IRQ_STATUS, 32'(KVQ_IRQ_FATAL), 32'(KVQ_IRQ_FATAL));
   env.registers.check(KVQ_REG_FATAL_INFO, (32'(completion) << 16) | 32'(index));
@@ -289,7 +291,7 @@ task check_held_halt(int head);
     if (offsets[i] == KVQ_REG_IRQ_ENABLE) env.monitor.irq_enable = values[i][2:0];
     env.registers.write(offsets[i], values[i]);
     repeat (2 * env.axi_memory.read_latency) @(posedge env.axi.clk);
-    env.registers.check(KVQ_REG_STATUS, KVQ_STATUS_HALTED | KVQ_STATUS_ASLEEP, 32'h0000_0077);
+    env.registers.check(KVQ_REG_STATUS, KVQ_STATUS_HALTED | KVQ_STATUS_ASLEEP, 32'h0000_00f7);
     env.registers.check(KVQ_REG_CTRL, 32'd0, 32'h0000_0001);
     env.registers.check(KVQ_REG_DESC_HEAD, 32'(head), 32'h0000_ffff);
     if (scoreboard.desc_bytes_read != desc_bytes) begin
@@ -373,7 +375,7 @@ task fatal_completion();
                          ));
       end
     end
-    check_capture(1, decerr, failing.number, 4, env.comp_base + 64 * failing.comp_index);
+    check_capture(1, decerr, failing.tag, 4, env.comp_base + 64 * failing.comp_index);
     if (!scoreboard.fatal_seen) scoreboard.error("no completion write failed");
     env.memory.write_errors.delete();
     restart();

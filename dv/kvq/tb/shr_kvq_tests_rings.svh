@@ -108,8 +108,8 @@ task comp_full();
     env.registers.check(KVQ_REG_COMP_TAIL, 32'(allowed % SLOTS), 32'h0000_ffff);
     env.registers.check(KVQ_REG_DESC_HEAD, 32'(allowed), 32'h0000_ffff);
     env.registers.read(KVQ_REG_STATUS, status);
-    if (status[6:4] != 3'd0) begin
-      scoreboard.error($sformatf("STATUS.IN_FLIGHT %0d with the completion ring full", status[6:4]
+    if (status[7:4] != 4'd0) begin
+      scoreboard.error($sformatf("STATUS.IN_FLIGHT %0d with the completion ring full", status[7:4]
                        ));
     end
     if (allowed < JOBS && status[2]) scoreboard.error("ASLEEP with descriptors posted");
@@ -180,7 +180,7 @@ task tail_fetch();
     repeat (steps[i]) @(posedge env.axi.clk);
     repeat (1 + i % 3) void'(post_short());
     env.doorbell();
-    if (env.monitor.reads.exists(64)) during_fetch++;
+    if (env.monitor.reads_on(64) > 0) during_fetch++;
     env.wait_jobs();
   end
 

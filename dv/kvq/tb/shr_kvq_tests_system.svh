@@ -39,7 +39,7 @@ task reset_traffic();
         env.registers.access(1, KVQ_REG_DESC_TAIL, 32'd1, 4'hf, data, slverr, 1);
         if (slverr) scoreboard.error("doorbell in the first cycle after reset answered pslverr");
         env.registers.check(KVQ_REG_DESC_TAIL, 32'd0);
-        env.registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_0077);
+        env.registers.check(KVQ_REG_STATUS, KVQ_STATUS_ASLEEP, 32'h0000_00f7);
       end
     endcase
     env.configure();

@@ -88,17 +88,33 @@ module tb_shr_kvq;
 
   // WAVEFORM DUMP
   // +VCD=file dumps the design's ports and top-level nets, +VCD_DEPTH=n takes
-  // n levels of the hierarchy (0 for all), and +VCD_START=c with +VCD_CYCLES=n
-  // dumps only that window of cycles.
+  // n levels of the hierarchy (0 for all), +VCD_START=c with +VCD_CYCLES=n
+  // dumps only that window of cycles, and +VCD_AFTER_QUIET=q counts c from the
+  // end of the first q cycles in a row, after the first write response, with
+  // no AXI valid and no APB select.
   initial begin
     string vcd_file;
     int vcd_depth;
     longint unsigned vcd_start;
     longint unsigned vcd_cycles;
+    int vcd_quiet;
     if ($value$plusargs("VCD=%s", vcd_file)) begin
       if (!$value$plusargs("VCD_DEPTH=%d", vcd_depth)) vcd_depth = 1;
       if (!$value$plusargs("VCD_START=%d", vcd_start)) vcd_start = 0;
       $dumpfile(vcd_file);
+      if ($value$plusargs("VCD_AFTER_QUIET=%d", vcd_quiet)) begin
+        int quiet;
+        quiet = 0;
+        @(posedge clk iff (axi_if.bvalid && axi_if.bready));
+        while (quiet < vcd_quiet) begin
+          @(posedge clk);
+          if (axi_if.arvalid || axi_if.awvalid || axi_if.wvalid || axi_if.rvalid || axi_if.bvalid ||
+              apb_if.psel)
+            quiet = 0;
+          else quiet++;
+        end
+        vcd_start += axi_if.cycle;
+      end
       wait (axi_if.cycle == vcd_start);
       $dumpvars(vcd_depth, dut);
       if ($value$plusargs("VCD_CYCLES=%d", vcd_cycles)) begin

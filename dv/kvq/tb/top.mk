@@ -38,6 +38,11 @@ KVQ_TEST_SEEDS := \
   desc-wrap:128 \
   comp-full:129 \
   tail-fetch:130 \
+  long-then-short:131 \
+  desc-error-window:132 \
+  table-error-reuse:133 \
+  write-error-halves:134 \
+  late-page-error:135 \
   random-start:124
 
 kvq_test_name = $(word 1,$(subst :, ,$(1)))
@@ -46,7 +51,7 @@ kvq_test_seed = $(word 2,$(subst :, ,$(1)))
 # Tests that fail on a known design fault stay in the suite: they run with the
 # rest, their result is printed, and they do not fail the build. Each one is
 # listed with its reason in the README's known issues.
-KVQ_KNOWN_ISSUES :=
+KVQ_KNOWN_ISSUES := desc-error-window
 
 KVQ_ALL := $(foreach test,$(KVQ_TEST_SEEDS),kvq-$(call kvq_test_name,$(test)))
 KVQ_TESTS := $(filter-out $(addprefix kvq-,$(KVQ_KNOWN_ISSUES)),$(KVQ_ALL)) kvq-known-issues
@@ -60,31 +65,12 @@ kvq-known-issues:
 	  $(MAKE) --no-print-directory kvq-$$test || echo "known issue: kvq-$$test still fails"; \
 	done
 
-# A run passes only when the simulator exits 0 and the closing line reports no
-# failure. Assertion failures of the checkers are added to the testbench's count.
-define kvq_test_rule
-.PHONY: kvq-$(call kvq_test_name,$(1))
-kvq-$(call kvq_test_name,$(1)): KVQ_LOG := $(KVQ_TB_BUILD)/$(call kvq_test_name,$(1)).log
-kvq-$(call kvq_test_name,$(1)):
-	@mkdir -p $(KVQ_TB_BUILD)
-	@$(SIM) $(SIM_FLAGS) $(KVQ_TB_SOURCES) --top tb_shr_kvq --seed $(call kvq_test_seed,$(1)) \
-	  $(if $(filter random-start,$(call kvq_test_name,$(1))),$(call SIM_RANDOM_START,$(call kvq_test_seed,$(1)),shr_kvq)) \
-	  +TEST=$(call kvq_test_name,$(1)) +SEED=$(call kvq_test_seed,$(1)) > $$(KVQ_LOG) 2>&1; \
-	status=$$$$?; \
-	grep -e "^ERROR" -e "target" -e "(bound" -e "a page" $$(KVQ_LOG) | head -40; \
-	result=$$$$(grep "^$(call kvq_test_name,$(1)): [0-9]* passed, [0-9]* failed$$$$" $$(KVQ_LOG)); \
-	assertions=$$$$(grep -c -e "^ERROR: dv/checkers" -e "^ERROR: rtl/" $$(KVQ_LOG)); \
-	if [ -z "$$$$result" ]; then \
-	  echo "$(call kvq_test_name,$(1)): 0 passed, 1 failed (no result line in $$(KVQ_LOG))"; \
-	  exit 1; \
-	fi; \
-	set -- $$$$result; passed=$$$$2; failed=$$$$(( $$$$4 + assertions )); \
-	if [ $$$$status -ne 0 ] && [ $$$$failed -eq 0 ]; then failed=1; fi; \
-	echo "$(call kvq_test_name,$(1)): $$$$passed passed, $$$$failed failed"; \
-	[ $$$$failed -eq 0 ]
-endef
+# The run and its pass rule are shared with the other block's testbench.
+include dv/common/top_test.mk
 
-$(foreach test,$(KVQ_TEST_SEEDS),$(eval $(call kvq_test_rule,$(test))))
+KVQ_TEST_SHOWN := -e "^ERROR" -e "target" -e "(bound" -e "a page"
+
+$(foreach test,$(KVQ_TEST_SEEDS),$(eval $(call shr_top_test_rule,kvq,$(test),tb_shr_kvq,shr_kvq,KVQ_TB_SOURCES,$(KVQ_TB_BUILD),KVQ_TEST_SHOWN)))
 
 # The cover points of the suite, summed over the logs of every test.
 KVQ_COVER_TESTS = $(foreach test,$(KVQ_TEST_SEEDS),$(call kvq_test_name,$(test)))
