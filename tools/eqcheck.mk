@@ -5,13 +5,14 @@
 # then the synthesis stages, which name the Liberty cells, cannot be read as
 # hints. The checker reads no symbolic link and no input in its own folder, so
 # each unit runs in a real folder of its own with the inputs in sub-folders.
+# The quantizer's units run as kvq_<unit>, with its file list and macro.
 EQ := eqcheck
 EQ_DIR := $(BUILD)/eqcheck
 EQ_UNITS := frontend topk walker axi softmax output mul_array
+KVQ_EQ_UNITS := $(addprefix kvq_,frontend reader buffer quant writer)
 EQ_THREADS ?= 4
 EQ_WALL_S ?= 3600
 EQ_RSS_GB ?= 6
-EQ_MACRO_LIBS := $(filter %fakeram7_256x256.lib %fakeram7_128x64.lib,$(SYNTH_LIBS))
 EQ_SYNTH_INPUTS := $(SYNTH_TOOL_INPUTS) tools/eqcheck_synth.tcl
 
 # Routed netlists of the layout flow, one folder a unit.
@@ -25,6 +26,10 @@ eq_parameters = $(if $(filter pnr_%,$(1)),$(PNR_PARAMETERS_$(call eq_unit,$(1)))
 eq_parameter_file = $(if $(filter pnr_%,$(1)),$(BUILD)/synth/$(1)/parameters.txt)
 eq_routed_folder = $(if $(PNR_PARAMETERS_$(1)),pnr_$(1),$(1))
 
+# Libraries of a unit, of a reduced build or of a block's top (attn or kvq).
+eq_libs = $(if $(filter kvq kvq_%,$(call eq_unit,$(1))),$(KVQ_SYNTH_LIBS),$(SYNTH_LIBS))
+eq_macro_libs = $(foreach lib,$(call eq_libs,$(1)),$(if $(findstring /fakeram7_,$(lib)),$(lib)))
+
 # Fill, tap and decap cells have no logic; the layout adds them.
 EQ_PHYSICAL_CELLS := FILLER* TAPCELL* DECAP*
 
@@ -37,7 +42,7 @@ define eq_job
 	  "  - $(if $(5),['$(2)'$(comma) '$(5)'],'$(2)')" \
 	  "verilog_design1_top: 'shr_$(call eq_unit,$(1))'" \
 	  "verilog_design2_top: 'shr_$(call eq_unit,$(1))'" \
-	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(abspath $(lib))'))]" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(call eq_libs,$(1)),'$(abspath $(lib))'))]" \
 	  "mode: replace" \
 	  "golden_x: free" \
 	  "coarse_cells: true" \
@@ -81,10 +86,13 @@ endef
 export EQ_SUMMARY := $(EQ_SUMMARY_SCRIPT)
 
 .PHONY: eqcheck eqcheck-routed eqcheck-top eqcheck-summary
+.PHONY: eqcheck-kvq eqcheck-routed-kvq
 .PRECIOUS: $(EQ_DIR)/%/synth.pass $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v
 
 eqcheck: $(addprefix eqcheck-unit-,$(EQ_UNITS))
 eqcheck-routed: $(addprefix eqcheck-routed-unit-,$(EQ_UNITS))
+eqcheck-kvq: $(addprefix eqcheck-unit-,$(KVQ_EQ_UNITS))
+eqcheck-routed-kvq: $(addprefix eqcheck-routed-unit-,$(KVQ_EQ_UNITS))
 
 eqcheck-unit-%: $(EQ_DIR)/%/synth.pass
 	@:
@@ -94,21 +102,21 @@ eqcheck-summary:
 
 # Reference: the unit's RTL as word-level cells, the macros as library cells.
 .SECONDEXPANSION:
-$(EQ_DIR)/%/ref/ref.v: $(EQ_SYNTH_INPUTS) $$(call synth_sources,$$(call eq_unit,$$*)) $$(call eq_parameter_file,$$*)
+$(EQ_DIR)/%/ref/ref.v: $(EQ_SYNTH_INPUTS) $$(call unit_sources,$$(call eq_unit,$$*)) $$(call eq_parameter_file,$$*)
 	@mkdir -p $(@D)
 	$(SYNTH) ref --top shr_$(call eq_unit,$*) $(addprefix -G ,$(call eq_parameters,$*)) \
-	  $(addprefix --lib ,$(EQ_MACRO_LIBS)) --findings $(@D)/findings.txt -o $@ \
-	  -f rtl/common/common.f -f rtl/$(call eq_unit,$*)/$(call eq_unit,$*).f > $(@D)/ref.log 2>&1 \
+	  $(addprefix --lib ,$(call eq_macro_libs,$*)) --findings $(@D)/findings.txt -o $@ \
+	  $(addprefix -f ,$(call unit_files,$(call eq_unit,$*))) > $(@D)/ref.log 2>&1 \
 	  || { tail -20 $(@D)/ref.log; exit 1; }
 	@awk '$$1 !~ /^(wire|memory|module|file|box)$$/' $(@D)/findings.txt
 
 # Netlist with its stages, built with the settings of the unit netlist that
 # goes to layout, so that the two are the same.
-$(EQ_DIR)/%/synth/netlist.v: $(EQ_SYNTH_INPUTS) $$(call synth_sources,$$(call eq_unit,$$*)) $$(call eq_parameter_file,$$*)
+$(EQ_DIR)/%/synth/netlist.v: $(EQ_SYNTH_INPUTS) $$(call unit_sources,$$(call eq_unit,$$*)) $$(call eq_parameter_file,$$*)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(SYNTH) --run-record $(@D)/run.json tools/eqcheck_synth.tcl top=shr_$(call eq_unit,$*) \
-	  files="rtl/common/common.f rtl/$(call eq_unit,$*)/$(call eq_unit,$*).f" sdc=$(SYNTH_SDC) \
-	  libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" figures="$(SYNTH_FIGURES)" \
+	  files="$(call unit_files,$(call eq_unit,$*))" sdc=$(SYNTH_SDC) \
+	  libs="$(call eq_libs,$*)" dont_use="$(SYNTH_DONT_USE)" figures="$(SYNTH_FIGURES)" \
 	  parameters="$(call eq_parameters,$*)" threads=$(EQ_THREADS) unit_ports=1 \
 	  out=$(@D) stages=$(@D)/stages > $(@D)/synth.log 2>&1 \
 	  || { tail -30 $(@D)/synth.log; exit 1; }
@@ -130,32 +138,37 @@ eqcheck-routed-unit-%: $(EQ_DIR)/$$(call eq_routed_folder,$$*)/ref/ref.v $(EQ_DI
 
 # TOP LEVEL
 # The top's own logic (reset synchronizer, unit clock gates, wiring) against
-# its RTL, with the seven units as black boxes on both sides, so that their
-# pins are those of the RTL. The gated clocks put the synchronizer and the
-# enable flops on clock paths, and the control rule then wants a register of
-# the reference paired with each, which free registers do not give and the
-# reference's cell names do not allow. The rule is off for this job alone, so
-# the checker does not look for pulses on the unit clocks.
-EQ_TOP_DIR := $(EQ_DIR)/top
-EQ_TOP_BOXES := $(addprefix shr_,$(EQ_UNITS))
-
-eqcheck-top: $(EQ_TOP_DIR)/top.pass
+# its RTL, with the units as black boxes on both sides, so that their pins are
+# those of the RTL. The gated clocks put the synchronizer and the enable flops
+# on clock paths, and the control rule then wants a register of the reference
+# paired with each, which free registers do not give and the reference's cell
+# names do not allow. The rule is off for these jobs alone, so the checker
+# does not look for pulses on the unit clocks.
+.PHONY: eqcheck-top eqcheck-top-kvq
+eqcheck-top: $(EQ_DIR)/top/top.pass
+	@:
+eqcheck-top-kvq: $(EQ_DIR)/top_kvq/top.pass
 	@:
 
-$(EQ_TOP_DIR)/ref/ref.v: $(EQ_SYNTH_INPUTS) $(SYNTH_INPUTS)
-	@mkdir -p $(@D)
-	$(SYNTH) ref --top shr_attn $(addprefix --blackbox ,$(EQ_TOP_BOXES)) --boxes-by-parameters --findings $(@D)/findings.txt \
-	  -o $@ -f $(RTL_F) > $(@D)/ref.log 2>&1 || { tail -20 $(@D)/ref.log; exit 1; }
-	@awk '$$1 !~ /^(wire|memory|module|file|box)$$/' $(@D)/findings.txt
+# eq_top_rules: block (attn or kvq), folder, file list, unit boxes, RTL inputs
+define eq_top_rules
+$(2)/ref/ref.v: $(EQ_SYNTH_INPUTS) $(5)
+	@mkdir -p $$(@D)
+	$(SYNTH) ref --top shr_$(1) $(addprefix --blackbox ,$(4)) --boxes-by-parameters --findings $$(@D)/findings.txt \
+	  -o $$@ -f $(3) > $$(@D)/ref.log 2>&1 || { tail -20 $$(@D)/ref.log; exit 1; }
+	@awk '$$$$1 !~ /^(wire|memory|module|file|box)$$$$/' $$(@D)/findings.txt
 
-$(EQ_TOP_DIR)/synth/netlist.v: $(EQ_SYNTH_INPUTS) $(SYNTH_INPUTS)
-	@rm -rf $(@D) && mkdir -p $(@D)
-	$(SYNTH) --run-record $(@D)/run.json tools/eqcheck_synth.tcl top=shr_attn files=$(RTL_F) \
-	  sdc=$(SYNTH_SDC) libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" figures="$(SYNTH_FIGURES)" \
-	  boxes="$(EQ_TOP_BOXES)" threads=$(EQ_THREADS) unit_ports=0 out=$(@D) stages=$(@D)/stages \
-	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
-	@mv $(@D)/shr_attn.v $@
+$(2)/synth/netlist.v: $(EQ_SYNTH_INPUTS) $(5)
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	$(SYNTH) --run-record $$(@D)/run.json tools/eqcheck_synth.tcl top=shr_$(1) files=$(3) \
+	  sdc=$(SYNTH_SDC) libs="$(call eq_libs,$(1))" dont_use="$(SYNTH_DONT_USE)" figures="$(SYNTH_FIGURES)" \
+	  boxes="$(4)" threads=$(EQ_THREADS) unit_ports=0 out=$$(@D) stages=$$(@D)/stages \
+	  > $$(@D)/synth.log 2>&1 || { tail -30 $$(@D)/synth.log; exit 1; }
+	@mv $$(@D)/shr_$(1).v $$@
 
-$(EQ_TOP_DIR)/top.pass: $(EQ_TOP_DIR)/ref/ref.v $(EQ_TOP_DIR)/synth/netlist.v tools/eqcheck.mk
-	$(call eq_job,attn,synth/netlist.v,synth/stages,"report_json: 'top.json'" "log_file: 'top.eq.log'" "control_rule: off",ref/ref.v.boxes) > $(EQ_TOP_DIR)/top.yaml
-	$(call eq_run,$(EQ_TOP_DIR),top,synth)
+$(2)/top.pass: $(2)/ref/ref.v $(2)/synth/netlist.v tools/eqcheck.mk
+	$$(call eq_job,$(1),synth/netlist.v,synth/stages,"report_json: 'top.json'" "log_file: 'top.eq.log'" "control_rule: off",ref/ref.v.boxes) > $(2)/top.yaml
+	$$(call eq_run,$(2),top,synth)
+endef
+$(eval $(call eq_top_rules,attn,$(EQ_DIR)/top,$(RTL_F),$(addprefix shr_,$(EQ_UNITS)),$(SYNTH_INPUTS)))
+$(eval $(call eq_top_rules,kvq,$(EQ_DIR)/top_kvq,$(KVQ_F),$(addprefix shr_,$(KVQ_EQ_UNITS)),$(KVQ_SYNTH_INPUTS)))

@@ -1,23 +1,37 @@
 # LAYOUT
 # Each unit runs the stock OpenROAD flow with laypnr in place of openroad and
-# the unit netlist of synthesis, from one config and the design's SDC.
+# the unit netlist of synthesis, from one config and the design's SDC. The
+# quantizer's units run as kvq_<unit> beside the engine's.
 PNR_EXE ?= $(shell command -v laypnr)
 PNR_CORES ?= 4
 PNR_UNITS ?= frontend topk walker axi softmax output mul_array
+KVQ_PNR_UNITS ?= frontend reader buffer quant writer
+KVQ_PNR_RUNS := $(addprefix kvq_,$(KVQ_PNR_UNITS))
 PNR_CONFIG := syn/pnr/config.mk
 PNR_INPUTS := $(PNR_CONFIG) syn/pnr/reset_tree.tcl syn/pnr/unit_report.tcl syn/shr_attn.sdc tools/pnr.mk
+PNR_REPORT := python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) FORCE
+.PHONY: pnr pnr-report pnr-kvq pnr-report-kvq FORCE
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-kvq-,$(KVQ_PNR_UNITS))
 .PRECIOUS: $(BUILD)/pnr/%/flow.done $(BUILD)/synth/pnr_%/summary.txt
 
 pnr: $(addprefix $(BUILD)/pnr/,$(addsuffix /flow.done,$(PNR_UNITS)))
-	python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr $(PNR_UNITS)
+	$(PNR_REPORT) $(PNR_UNITS)
 
 pnr-report:
-	python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr $(PNR_UNITS)
+	$(PNR_REPORT) $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/pnr/%/flow.done
-	python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr $*
+	$(PNR_REPORT) $*
+
+pnr-kvq: $(addprefix $(BUILD)/pnr/,$(addsuffix /flow.done,$(KVQ_PNR_RUNS)))
+	$(PNR_REPORT) $(KVQ_PNR_RUNS)
+
+pnr-report-kvq:
+	$(PNR_REPORT) $(KVQ_PNR_RUNS)
+
+$(addprefix pnr-kvq-,$(KVQ_PNR_UNITS)): pnr-kvq-%: $(BUILD)/pnr/kvq_%/flow.done
+	$(PNR_REPORT) kvq_$*
 
 # REDUCED UNITS
 # A unit too large for the flow on the build machine can be laid out at a
@@ -33,8 +47,8 @@ $(BUILD)/synth/pnr_%/parameters.txt: FORCE
 	@mkdir -p $(@D)
 	@echo '$(PNR_PARAMETERS_$*)' | cmp -s - $@ || echo '$(PNR_PARAMETERS_$*)' > $@
 
-$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call synth_sources,$$*) $(BUILD)/synth/pnr_%/parameters.txt
-	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/pnr_$*,1,,$(PNR_PARAMETERS_$*))
+$(BUILD)/synth/pnr_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call unit_sources,$$*) $(BUILD)/synth/pnr_%/parameters.txt
+	$(call synth_run,shr_$*,$(call unit_files,$*),$(BUILD)/synth/pnr_$*,1,,$(PNR_PARAMETERS_$*),$(call unit_libs,$*))
 
 # A full-size unit takes the netlist of synth-units, built with the settings
 # of make synth (libraries, cells not to use, SYNTH_FIGURES). The thread count

@@ -24,66 +24,114 @@ POWER_WINDOWS := \
   pass2:+VCD_START=85000,+VCD_CYCLES=1000 \
   idle:+VCD_AFTER_IRQ,+VCD_START=16,+VCD_CYCLES=32
 POWER_NAMES := $(foreach window,$(POWER_WINDOWS),$(firstword $(subst :, ,$(window))))
-power_plusargs = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(POWER_WINDOWS)))))
+power_names = $(foreach window,$(1),$(firstword $(subst :, ,$(window))))
+power_plusargs = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$($(2))))))
 comma := ,
 
 # The idle window fails if the clock of a gated unit moves in it, and the
-# report then takes that clock as stopped at 0. The front end runs on the free
-# clock.
+# report then takes that clock as stopped at 0. The front end of either block
+# runs on the free clock.
 power_stopped = $(if $(and $(filter idle,$(1)),$(filter-out frontend,$(2))),1,0)
 power_still = $(if $(filter 1,$(call power_stopped,$(1),$(2))),--still clk)
 
 POWER_REPORTS := $(foreach unit,$(POWER_UNITS),$(foreach name,$(POWER_NAMES),$(POWER_BUILD)/$(unit)/$(name).rpt))
 
-.PHONY: power
+.PHONY: power power-kvq
 .PRECIOUS: $(POWER_BUILD)/%.vcd
 .SECONDARY: $(POWER_REPORTS:.rpt=.vcd)
 
 $(BUILD)/synth/shr_attn/shr_attn.v: $(BUILD)/synth/shr_attn/summary.txt ;
 
-$(addprefix $(POWER_BUILD)/,$(addsuffix .vcd,$(POWER_NAMES))): $(POWER_BUILD)/%.vcd: $(POWER_RUN_INPUTS)
-	@mkdir -p $(POWER_BUILD)
-	$(SIM) $(SIM_FLAGS) $(TB_SOURCES) --top tb_shr_attn --seed $(POWER_SEED) +TEST=standard \
-	  +SEED=$(POWER_SEED) +VCD=$@ +VCD_DEPTH=0 +vcd_arrays $(call power_plusargs,$*) > $(POWER_BUILD)/$*.log 2>&1 \
-	  || { rm -f $@; tail -20 $(POWER_BUILD)/$*.log; exit 1; }
-	@grep -q "^standard: [0-9]* passed, 0 failed$$" $(POWER_BUILD)/$*.log \
-	  || { rm -f $@; echo "standard job failed: $(POWER_BUILD)/$*.log"; exit 1; }
+# power_window_rules: folder, variable of the windows, testbench top, its
+# sources, seed, RTL and testbench inputs
+# Each window is a run of the standard job that must pass.
+define power_window_rules
+$(addprefix $(1)/,$(addsuffix .vcd,$(call power_names,$($(2))))): $(1)/%.vcd: $(6)
+	@mkdir -p $(1)
+	$(SIM) $(SIM_FLAGS) $(4) --top $(3) --seed $(5) +TEST=standard \
+	  +SEED=$(5) +VCD=$$@ +VCD_DEPTH=0 +vcd_arrays $$(call power_plusargs,$$*,$(2)) > $(1)/$$*.log 2>&1 \
+	  || { rm -f $$@; tail -20 $(1)/$$*.log; exit 1; }
+	@grep -q "^standard: [0-9]* passed, 0 failed$$$$" $(1)/$$*.log \
+	  || { rm -f $$@; echo "standard job failed: $(1)/$$*.log"; exit 1; }
+	@test -s $$@ || { echo "the window was never reached: no $$@"; exit 1; }
+endef
+$(eval $(call power_window_rules,$(POWER_BUILD),POWER_WINDOWS,tb_shr_attn,$(TB_SOURCES),$(POWER_SEED),$(POWER_RUN_INPUTS)))
 
-# power_unit_rules: unit
+# power_unit_rules: folder, unit, its module, netlist, testbench top
 # The unit's module is cut from the whole netlist, and its window VCD holds the
 # unit's ports and register pins under the unit's own scope.
 define power_unit_rules
-$(POWER_BUILD)/$(1)/shr_$(1).v: $(POWER_NETLIST)
+$(1)/$(2)/$(3).v: $(4)
 	@mkdir -p $$(@D)
-	awk -v name=shr_$(1) '/^module /{ split($$$$2, word, "("); inside = word[1] == name } \
+	awk -v name=$(3) '/^module /{ split($$$$2, word, "("); inside = word[1] == name } \
 	  inside { print } /^endmodule/ { inside = 0 }' $$< > $$@.part
-	@grep -q "^module shr_$(1)(" $$@.part || { rm -f $$@.part; echo "no module shr_$(1) in $$<"; exit 1; }
+	@grep -q "^module $(3)(" $$@.part || { rm -f $$@.part; echo "no module $(3) in $$<"; exit 1; }
 	@mv $$@.part $$@
 
-$(POWER_BUILD)/$(1)/%.vcd: $(POWER_BUILD)/%.vcd $(POWER_BUILD)/$(1)/shr_$(1).v tools/power_vcd.py
-	python3 tools/power_vcd.py --netlist $(POWER_BUILD)/$(1)/shr_$(1).v --top shr_$(1) \
-	  --scope tb_shr_attn/dut/u_$(1) --vcd $$< --out $$@ $$(call power_still,$$*,$(1)) \
+$(1)/$(2)/%.vcd: $(1)/%.vcd $(1)/$(2)/$(3).v tools/power_vcd.py
+	python3 tools/power_vcd.py --netlist $(1)/$(2)/$(3).v --top $(3) \
+	  --scope $(5)/dut/u_$(2) --vcd $$< --out $$@ $$(call power_still,$$*,$(2)) \
 	  > $$(@:.vcd=_map.log) 2>&1 || { rm -f $$@; cat $$(@:.vcd=_map.log); exit 1; }
 
-$(POWER_BUILD)/$(1)/%.rpt: $(POWER_BUILD)/$(1)/%.vcd tools/power.tcl $(SYNTH_SDC)
-	POWER_LIBS="$(SYNTH_LIBS)" POWER_NETLIST=$(POWER_BUILD)/$(1)/shr_$(1).v POWER_TOP=shr_$(1) \
-	  POWER_SDC=$(SYNTH_SDC) POWER_SCOPE=tb_shr_attn/dut/u_$(1) POWER_VCD=$$< \
-	  POWER_WINDOW=$$* POWER_UNIT=u_$(1) POWER_CLOCK_STOPPED=$$(call power_stopped,$$*,$(1)) \
+$(1)/$(2)/%.rpt: $(1)/$(2)/%.vcd tools/power.tcl $(SYNTH_SDC)
+	POWER_LIBS="$(if $(filter shr_kvq_%,$(3)),$(KVQ_SYNTH_LIBS),$(SYNTH_LIBS))" \
+	  POWER_NETLIST=$(1)/$(2)/$(3).v POWER_TOP=$(3) \
+	  POWER_SDC=$(SYNTH_SDC) POWER_SCOPE=$(5)/dut/u_$(2) POWER_VCD=$$< \
+	  POWER_WINDOW=$$* POWER_UNIT=u_$(2) POWER_CLOCK_STOPPED=$$(call power_stopped,$$*,$(2)) \
 	  sta -no_splash -threads $(POWER_THREADS) -exit tools/power.tcl > $$@.log 2>&1 \
 	  || { tail -30 $$@.log; exit 1; }
-	@grep -q "^power $$* u_$(1) " $$@.log || { echo "no figure in $$@.log"; exit 1; }
+	@grep -q "^power $$* u_$(2) " $$@.log || { echo "no figure in $$@.log"; exit 1; }
 	@grep -v "^Warning 1212" $$@.log > $$@
 endef
-$(foreach unit,$(POWER_UNITS),$(eval $(call power_unit_rules,$(unit))))
+$(foreach unit,$(POWER_UNITS),$(eval $(call power_unit_rules,$(POWER_BUILD),$(unit),shr_$(unit),$(POWER_NETLIST),tb_shr_attn)))
 
 # The job's average weights the windows by the cycles that the job log of the
 # first window measured.
 $(POWER_BUILD)/power.rpt: $(POWER_REPORTS) syn/power_sum.py
-	python3 syn/power_sum.py --job-log $(POWER_BUILD)/$(firstword $(POWER_NAMES)).log \
+	python3 syn/power_sum.py --block attn --job-log $(POWER_BUILD)/$(firstword $(POWER_NAMES)).log \
 	  --units "$(addprefix u_,$(POWER_UNITS))" --windows "$(POWER_NAMES)" $(POWER_REPORTS) > $@.part \
 	  || { rm -f $@.part; exit 1; }
 	@grep -q "^power job total " $@.part || { rm -f $@.part; echo "no job average"; exit 1; }
 	@mv $@.part $@
 
 power: $(POWER_BUILD)/power.rpt
+	@cat $<
+
+# THE QUANTIZER
+# The same method on the netlist of synth-kvq and the quantizer's standard job,
+# with its seed from the test list. The job runs 265,125 cycles from the
+# doorbell, 263,685 of them from its first page beat to its last, so the
+# stream window sits well inside the stream. The standard job asks for no
+# interrupt, so the idle window starts after the first 64 cycles with no AXI
+# or APB activity once writes have begun. The testbench leaves such a gap only
+# in its closing idle check, long after the unit clocks have stopped.
+KVQ_POWER_BUILD := $(BUILD)/power/kvq
+KVQ_POWER_NETLIST ?= $(BUILD)/synth/shr_kvq/shr_kvq.v
+KVQ_POWER_SEED = $(call kvq_test_seed,$(filter standard:%,$(KVQ_TEST_SEEDS)))
+KVQ_POWER_RUN_INPUTS := $(KVQ_F) $(wildcard rtl/common/*.sv rtl/common/*.f rtl/kvq/*.sv rtl/kvq/*.f \
+  dv/kvq/tb/*.sv dv/kvq/tb/*.svh dv/kvq/tb/*.f dv/common/*.sv dv/common/*.f dv/common/*.svh \
+  dv/kvq/model/*.sv dv/kvq/model/*.svh dv/kvq/model/*.f dv/checkers/shr_kvq_*.sv)
+KVQ_POWER_UNITS := quant writer reader buffer frontend
+KVQ_POWER_WINDOWS := \
+  stream:+VCD_START=100000,+VCD_CYCLES=1000 \
+  idle:+VCD_AFTER_QUIET=64,+VCD_START=0,+VCD_CYCLES=32
+KVQ_POWER_NAMES := $(call power_names,$(KVQ_POWER_WINDOWS))
+KVQ_POWER_REPORTS := $(foreach unit,$(KVQ_POWER_UNITS),$(foreach name,$(KVQ_POWER_NAMES),$(KVQ_POWER_BUILD)/$(unit)/$(name).rpt))
+
+.PRECIOUS: $(KVQ_POWER_BUILD)/%.vcd
+.SECONDARY: $(KVQ_POWER_REPORTS:.rpt=.vcd)
+
+$(KVQ_POWER_NETLIST): $(KVQ_SYNTH_OUT)/summary.txt ;
+
+$(eval $(call power_window_rules,$(KVQ_POWER_BUILD),KVQ_POWER_WINDOWS,tb_shr_kvq,$(KVQ_TB_SOURCES),$(KVQ_POWER_SEED),$(KVQ_POWER_RUN_INPUTS)))
+$(foreach unit,$(KVQ_POWER_UNITS),$(eval $(call power_unit_rules,$(KVQ_POWER_BUILD),$(unit),shr_kvq_$(unit),$(KVQ_POWER_NETLIST),tb_shr_kvq)))
+
+$(KVQ_POWER_BUILD)/power.rpt: $(KVQ_POWER_REPORTS) syn/power_sum.py
+	python3 syn/power_sum.py --block kvq --job-log $(KVQ_POWER_BUILD)/$(firstword $(KVQ_POWER_NAMES)).log \
+	  --units "$(addprefix u_,$(KVQ_POWER_UNITS))" --windows "$(KVQ_POWER_NAMES)" $(KVQ_POWER_REPORTS) > $@.part \
+	  || { rm -f $@.part; exit 1; }
+	@grep -q "^power job total " $@.part || { rm -f $@.part; echo "no job average"; exit 1; }
+	@mv $@.part $@
+
+power-kvq: $(KVQ_POWER_BUILD)/power.rpt
 	@cat $<

@@ -22,18 +22,29 @@ SYNTH_TOOL_INPUTS := $(SYNTH_SDC) tools/synth.tcl tools/synth_inputs.tcl tools/s
 # waits only for the RTL that it reads.
 synth_sources = $(wildcard rtl/common/*.f rtl/common/*.sv $(foreach folder,$(1),rtl/$(folder)/*.f rtl/$(folder)/*.sv))
 
+# UNITS OF BOTH BLOCKS
+# A quantizer unit is named kvq_<unit>, after its module shr_kvq_<unit>. It
+# reads the quantizer's file list and its macro library in place of the
+# engine's.
+KVQ_SYNTH_LIBS := $(filter-out %/fakeram7_256x256.lib %/fakeram7_128x64.lib,$(SYNTH_LIBS)) \
+  $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+unit_of_kvq = $(filter kvq_%,$(1))
+unit_files = $(if $(call unit_of_kvq,$(1)),$(KVQ_F),rtl/common/common.f rtl/$(1)/$(1).f)
+unit_libs = $(if $(call unit_of_kvq,$(1)),$(KVQ_SYNTH_LIBS),$(SYNTH_LIBS))
+unit_sources = $(call synth_sources,$(if $(call unit_of_kvq,$(1)),kvq,$(1)))
+
 SYNTH_UNITS := frontend walker axi mul_array topk softmax output
 SYNTH_GROUPS := $(addprefix u_,$(SYNTH_UNITS))
 SYNTH_CELLS := fp32_add fp32_mul lane_mul fifo
 SYNTH_INPUTS := $(RTL_F) $(call synth_sources,top $(SYNTH_UNITS)) $(SYNTH_TOOL_INPUTS)
 
 # synth_run: top, file lists, result folder, unit_ports, units kept whole,
-# parameters of the top as name=value
+# parameters of the top as name=value, libraries if not the engine's
 define synth_run
 	@mkdir -p $(3)
 	@rm -f $(3)/run.json $(3)/summary.txt
 	$(SYNTH) --run-record $(3)/run.json tools/synth.tcl top=$(1) files="$(2)" \
-	  sdc=$(SYNTH_SDC) out=$(3) libs="$(SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
+	  sdc=$(SYNTH_SDC) out=$(3) libs="$(or $(7),$(SYNTH_LIBS))" dont_use="$(SYNTH_DONT_USE)" \
 	  threads=$(SYNTH_THREADS) figures="$(SYNTH_FIGURES)" unit_ports=$(4) groups="$(addprefix u_,$(5))" \
 	  keep="$(addprefix shr_,$(5))" parameters="$(6)" > $(3)/synth.log 2>&1 \
 	  || { tail -30 $(3)/synth.log; exit 1; }
@@ -82,16 +93,14 @@ synth-cell-%: $(BUILD)/synth/cell_%/summary.txt
 	$(call synth_gate,$(BUILD)/synth/cell_$*,)
 
 .SECONDEXPANSION:
-$(BUILD)/synth/unit_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call synth_sources,$$*)
-	$(call synth_run,shr_$*,rtl/common/common.f rtl/$*/$*.f,$(BUILD)/synth/unit_$*,1,)
+$(BUILD)/synth/unit_%/summary.txt: $(SYNTH_TOOL_INPUTS) $$(call unit_sources,$$*)
+	$(call synth_run,shr_$*,$(call unit_files,$*),$(BUILD)/synth/unit_$*,1,,,$(call unit_libs,$*))
 
 $(BUILD)/synth/cell_%/summary.txt: $(SYNTH_TOOL_INPUTS) $(call synth_sources,)
 	$(call synth_run,shr_$*,rtl/common/common.f,$(BUILD)/synth/cell_$*,1,)
 
 # THE QUANTIZER
 # Same script and constraints, with the quantizer's own macro library last.
-KVQ_SYNTH_LIBS := $(filter-out %/fakeram7_256x256.lib %/fakeram7_128x64.lib,$(SYNTH_LIBS)) \
-  $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 KVQ_SYNTH_UNITS := frontend reader buffer quant writer
 KVQ_SYNTH_OUT := $(BUILD)/synth/shr_kvq
 KVQ_SYNTH_INPUTS := $(call synth_sources,kvq) $(SYNTH_TOOL_INPUTS)
@@ -109,16 +118,10 @@ $(KVQ_SYNTH_OUT)/summary.txt: $(KVQ_SYNTH_INPUTS)
 	  groups="$(addprefix u_,$(KVQ_SYNTH_UNITS))" keep="$(addprefix shr_kvq_,$(KVQ_SYNTH_UNITS))" \
 	  > $(KVQ_SYNTH_OUT)/synth.log 2>&1 || { tail -30 $(KVQ_SYNTH_OUT)/synth.log; exit 1; }
 
-# Each quantizer unit alone, timed as a unit between other units' flops.
-.PRECIOUS: $(BUILD)/synth/kvq_unit_%/summary.txt
+# Each quantizer unit alone, timed as a unit between other units' flops. These
+# are the netlists that layout takes.
+.PHONY: synth-kvq-units
+synth-kvq-units: $(addprefix synth-kvq-unit-,$(KVQ_SYNTH_UNITS))
 
-synth-kvq-unit-%: $(BUILD)/synth/kvq_unit_%/summary.txt
-	$(call synth_gate,$(BUILD)/synth/kvq_unit_$*,)
-
-$(BUILD)/synth/kvq_unit_%/summary.txt: $(KVQ_SYNTH_INPUTS)
-	@mkdir -p $(@D)
-	@rm -f $(@D)/run.json $@
-	$(SYNTH) --run-record $(@D)/run.json tools/synth.tcl top=shr_kvq_$* files="$(KVQ_F)" \
-	  sdc=$(SYNTH_SDC) out=$(@D) libs="$(KVQ_SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
-	  threads=$(SYNTH_THREADS) figures="$(SYNTH_FIGURES)" unit_ports=1 \
-	  > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
+synth-kvq-unit-%: $(BUILD)/synth/unit_kvq_%/summary.txt
+	$(call synth_gate,$(BUILD)/synth/unit_kvq_$*,)
