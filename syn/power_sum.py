@@ -7,25 +7,43 @@ import sys
 
 FIGURE = re.compile(r"^power (\S+) (\S+) (\S+)$")
 ANNOTATED = re.compile(r"^vcd\s+(\d+)$")
-JOB = re.compile(r"doorbell to completion (\d+) cycles")
-PASS = re.compile(r"pass-(\d) read beats on [0-9.]+% of (\d+) cycles")
+
+# Lines of the standard job's log: the job from doorbell to completion, and
+# the cycles of each busy window's phase.
+JOB = {
+    "attn": re.compile(r"doorbell to completion (\d+) cycles"),
+    "kvq": re.compile(r"^standard: doorbell to completion record (\d+) cycles", re.M),
+}
+PHASES = {
+    "attn": {
+        "pass1": re.compile(r"pass-1 read beats on [0-9.]+% of (\d+) cycles"),
+        "pass2": re.compile(r"pass-2 read beats on [0-9.]+% of (\d+) cycles"),
+    },
+    "kvq": {
+        "stream": re.compile(r"^standard: read beats on [0-9.]+% of (\d+) cycles from the first page beat", re.M),
+    },
+}
 
 
 # JOB CYCLES
-# The rest of the job outside the two passes is counted at the idle window's
+# The rest of the job outside the busy phases is counted at the idle window's
 # power, which is a lower bound for it.
-def read_cycles(log_path):
+def read_cycles(log_path, block):
     with open(log_path) as log:
         text = log.read()
-    job = JOB.search(text)
-    passes = {number: int(cycles) for number, cycles in PASS.findall(text)}
-    if not job or set(passes) != {"1", "2"}:
-        raise SystemExit(f"no cycle counts in {log_path}")
-    cycles = {"pass1": passes["1"], "pass2": passes["2"]}
-    cycles["idle"] = int(job.group(1)) - cycles["pass1"] - cycles["pass2"]
+    job = JOB[block].findall(text)
+    if len(job) != 1:
+        raise SystemExit(f"{len(job)} job lengths in {log_path}")
+    cycles = {}
+    for phase, pattern in PHASES[block].items():
+        found = pattern.findall(text)
+        if len(found) != 1:
+            raise SystemExit(f"{len(found)} cycle counts of {phase} in {log_path}")
+        cycles[phase] = int(found[0])
+    cycles["idle"] = int(job[0]) - sum(cycles.values())
     if cycles["idle"] < 0:
-        raise SystemExit("passes longer than the job")
-    return int(job.group(1)), cycles
+        raise SystemExit("busy phases longer than the job")
+    return int(job[0]), cycles
 
 
 # UNIT REPORTS
@@ -66,6 +84,7 @@ def read_report(path, power, problems):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(JOB), default="attn")
     parser.add_argument("--job-log", required=True)
     parser.add_argument("--units", required=True)
     parser.add_argument("--windows", required=True)
@@ -74,7 +93,7 @@ def main():
 
     units = arguments.units.split()
     windows = arguments.windows.split()
-    job_cycles, cycles = read_cycles(arguments.job_log)
+    job_cycles, cycles = read_cycles(arguments.job_log, arguments.block)
     if set(windows) != set(cycles):
         raise SystemExit(f"windows {' '.join(windows)} do not cover the job")
 

@@ -1,14 +1,23 @@
 // Reset of the synthesized netlist from unknown state, with control outputs checked for known values.
-module tb_shr_gls_reset;
 
+// The engine by default; the quantizer's run defines GLS_TOP and sets the
+// parameters.
+`ifndef GLS_TOP
+`define GLS_TOP shr_attn
+`endif
+
+module tb_shr_gls_reset
   import shr_pkg::*;
+#(
+    parameter int unsigned AXI_ID_W = ID_W,
+    parameter logic [APB_DATA_W-1:0] ID_VALUE = 32'h5348_5241,
+    parameter logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000
+);
 
   localparam real CLOCK_PERIOD = 2.5;
   localparam int RESET_CYCLES = 16;
   localparam int RELEASE_CYCLES = 2;  // the synchronizer's flops after rst_n rises
   localparam int IDLE_CYCLES = 200;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5348_5241;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
 
   typedef enum int {
     OUT_AWVALID,
@@ -28,7 +37,7 @@ module tb_shr_gls_reset;
   int errors;
 
   // AXI MANAGER
-  logic [ID_W-1:0] m_axi_awid;
+  logic [AXI_ID_W-1:0] m_axi_awid;
   addr_t m_axi_awaddr;
   logic [7:0] m_axi_awlen;
   logic [2:0] m_axi_awsize;
@@ -42,11 +51,11 @@ module tb_shr_gls_reset;
   logic m_axi_wlast;
   logic m_axi_wvalid;
   logic m_axi_wready;
-  logic [ID_W-1:0] m_axi_bid;
+  logic [AXI_ID_W-1:0] m_axi_bid;
   resp_t m_axi_bresp;
   logic m_axi_bvalid;
   logic m_axi_bready;
-  logic [ID_W-1:0] m_axi_arid;
+  logic [AXI_ID_W-1:0] m_axi_arid;
   addr_t m_axi_araddr;
   logic [7:0] m_axi_arlen;
   logic [2:0] m_axi_arsize;
@@ -55,7 +64,7 @@ module tb_shr_gls_reset;
   logic [2:0] m_axi_arprot;
   logic m_axi_arvalid;
   logic m_axi_arready;
-  logic [ID_W-1:0] m_axi_rid;
+  logic [AXI_ID_W-1:0] m_axi_rid;
   data_t m_axi_rdata;
   resp_t m_axi_rresp;
   logic m_axi_rlast;
@@ -77,7 +86,7 @@ module tb_shr_gls_reset;
 
   logic [OUT_COUNT-1:0] control_outputs;
 
-  shr_attn dut (
+  `GLS_TOP dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .m_axi_awid   (m_axi_awid),

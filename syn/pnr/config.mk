@@ -1,8 +1,10 @@
 export PLATFORM = asap7
 
 # UNIT
-# Every unit is laid out from this file. PNR_UNIT names it (frontend, walker,
-# axi, mul_array, topk, softmax, output) and SYNTH_NETLIST_FILES its netlist.
+# Every unit of both blocks is laid out from this file. PNR_UNIT names it
+# (frontend, walker, axi, mul_array, topk, softmax and output of the engine,
+# kvq_frontend, kvq_reader, kvq_buffer, kvq_quant and kvq_writer of the
+# quantizer) and SYNTH_NETLIST_FILES its netlist.
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NICKNAME = $(PNR_UNIT)
@@ -16,12 +18,15 @@ export SHR_UNIT_PORTS = 1
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LEFS = \
-  $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
-export ADDITIONAL_LIBS = \
-  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+
+# MACROS
+ifneq ($(filter kvq_%,$(PNR_UNIT)),)
+PNR_MACROS = fakeram7_64x256
+else
+PNR_MACROS = fakeram7_256x256 fakeram7_128x64
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*

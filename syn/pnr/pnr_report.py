@@ -7,10 +7,12 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-FIGURE_KEYS = ("design", "cells", "macros", "area", "signal_nets", "unrouted_nets")
+FIGURE_KEYS = ("design", "cells", "macros", "area", "signal_nets", "unrouted_nets",
+               "input_ports", "output_ports")
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
 VIOLATIONS_LINE = re.compile(r"Number of violations = (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
+OPEN_PORTS_LINE = re.compile(r"^Warning: There (?:are|is) (\d+) (input|output) ports? missing set_(?:input|output)_delay\.$")
 
 
 class ReportError(Exception):
@@ -62,6 +64,28 @@ def read_paths(path, corner):
     return sorted(paths)
 
 
+def count_open_ports(path, figures):
+    """Ports without a minimum or a maximum delay, by the constraint check of the routed unit."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    if figures["input_ports"] < 2 or figures["output_ports"] < 1:
+        raise ReportError(f"{path}: no ports counted")
+    counted = listed = 0
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        match = OPEN_PORTS_LINE.match(line)
+        if match:
+            counted += int(match.group(1))
+        elif line.startswith("  ") and len(line.split()) == 1:
+            listed += 1
+        else:
+            raise ReportError(f"{path}: cannot parse '{line.strip()}'")
+    if counted != listed:
+        raise ReportError(f"{path}: {counted} ports counted, {listed} listed")
+    return counted
+
+
 def count_drc(report, log):
     """Violations left by the router, by its report and by the last count in its log."""
     if not report.is_file():
@@ -96,6 +120,7 @@ def summarize(build, unit):
     summary = read_figures(reports / "6_unit_figures.txt")
     logs = run / "logs" / "asap7" / unit / "base"
     summary["drc"] = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    summary["open_ports"] = count_open_ports(reports / "6_unit_ports.rpt", summary)
     summary["minutes"] = run_time(logs) / 60
     netlist = results / "6_final.v"
     if not netlist.is_file():
@@ -113,6 +138,8 @@ def failures(summary):
         found.append(f"{summary['unrouted_nets']:.0f} unrouted nets")
     if summary["drc"] > 0:
         found.append(f"{summary['drc']} router DRC violations")
+    if summary["open_ports"] > 0:
+        found.append(f"{summary['open_ports']} ports without a minimum or maximum delay")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             for slack, start, end in summary[check, corner]:
@@ -127,7 +154,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "area_um2", "nets", "unrouted", "drc",
+    header = ("unit", "cells", "area_um2", "nets", "unrouted", "drc", "open_ports",
               "setup_WC", "hold_WC", "setup_BC", "hold_BC", "minutes", "result")
     rows = []
     problems = []
@@ -136,7 +163,7 @@ def main():
         try:
             summary = summarize(args.build, unit)
         except ReportError as error:
-            rows.append((unit,) + ("-",) * 10 + ("no report",))
+            rows.append((unit,) + ("-",) * (len(header) - 2) + ("no report",))
             problems.append(f"{unit}: {error}")
             missing = True
             continue
@@ -149,6 +176,7 @@ def main():
             f"{summary['signal_nets']:.0f}",
             f"{summary['unrouted_nets']:.0f}",
             str(summary["drc"]),
+            str(summary["open_ports"]),
             *(f"{summary[check, corner][0][0]:.1f}" for corner in CORNERS for check in ("setup", "hold")),
             f"{summary['minutes']:.1f}",
             "fail" if found else "pass",

@@ -10,6 +10,11 @@ foreach corner $::env(CORNERS) {
     -format full -digits 1 > $report_dir/6_unit_hold_$corner.rpt
 }
 
+# PORT DELAYS
+# Every port but the clock must carry a minimum and a maximum delay. The check
+# lists the ports that lack either, and the port counts show that it ran.
+check_setup -verbose -no_input_delay -no_output_delay > $report_dir/6_unit_ports.rpt
+
 # NETS AND CELLS
 # A signal net with two or more pins must carry a routed wire.
 set block [ord::get_db_block]
@@ -52,4 +57,6 @@ puts $channel "macros $macros"
 puts $channel [format "area %.1f" [expr {$area / $dbu / $dbu}]]
 puts $channel "signal_nets $signal_nets"
 puts $channel "unrouted_nets $unrouted_nets"
+puts $channel "input_ports [llength [all_inputs]]"
+puts $channel "output_ports [llength [all_outputs]]"
 close $channel
