@@ -27,10 +27,12 @@ R channel and routing
 
 ``m_axi_rready`` is the unit's synchronized reset, so it is low in reset and
 high from then on, also while the unit clock is stopped. Every accepted beat
-is registered and gives one ``buffer_fe_read_beat`` pulse. In the next cycle ID
-64 goes to the front end (``buffer_fe_desc``) and ID 65 to the reader
-(``buffer_reader_table``), both from one shared data register. IDs 0 to 63 are
-page beats.
+is registered and gives one ``buffer_fe_read_beat`` pulse. ID 64 goes to the
+front end (``buffer_fe_desc``) straight from that input register, in the cycle
+after the handshake, so that the unit clocks can stop by the third edge after
+the last descriptor beat of a halt. ID 65 goes to the reader
+(``buffer_reader_table``) a cycle later from the stage-1 data register. IDs 0
+to 63 are page beats.
 
 Landing
 -------
@@ -124,7 +126,7 @@ Idle
 ----
 
 ``buffer_fe_idle`` is registered and is high when no slot is between its
-allocation and its head transfer, no marker is queued, no beat is in the
-input stage, the maximum
+allocation and its head transfer, no marker is queued, no page or block-table
+beat is in the input stage, the maximum
 pipeline or the drain path, no allocation or drain request is being presented
 and the head offer is empty. It resets high.

@@ -186,7 +186,11 @@ clocks tick from the second edge after it. After the last B response of a
 record the job count and the writer's idle flag change one edge later, and the
 enables fall on the next edge, so the third edge after the response does not
 reach the units. This holds only while the writer reports the B and its idle
-flag from flops set on the edge of the response. While reset is held the
+flag from flops set on the edge of the response. A descriptor beat reaches the
+front end in the cycle after its R handshake and leaves the credit on the next
+edge, which gives the same bound after the last R beat of a descriptor error
+halt. The reader's and the page buffer's idle flags rise on that same edge.
+While reset is held the
 enables are forced high, so that the gated units are clocked in reset.
 ``STATUS.ASLEEP`` reads 1 when the enables are low.
 

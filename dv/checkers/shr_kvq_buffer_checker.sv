@@ -83,7 +83,7 @@ module shr_kvq_buffer_checker
   assign alloc_half = reader_buffer_alloc_valid && !alloc_marker;
 
   // R CHANNEL AND ROUTING
-  logic [LANDING_DELAY-1:0] desc_history;
+  logic desc_accepted;  // descriptor beats go to the front end a cycle after the handshake
   logic [LANDING_DELAY-1:0] table_history;
   logic [LANDING_DELAY-1:0] error_history;
   logic [LANDING_DELAY-1:0] decerr_history;
@@ -91,13 +91,13 @@ module shr_kvq_buffer_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_history   <= '0;
+      desc_accepted  <= 1'b0;
       table_history  <= '0;
       error_history  <= '0;
       decerr_history <= '0;
       accept_history <= 1'b0;
     end else begin
-      desc_history   <= {desc_history[0], r_accept && m_axi_rid == ID_DESCRIPTOR};
+      desc_accepted  <= r_accept && m_axi_rid == ID_DESCRIPTOR;
       table_history  <= {table_history[0], r_accept && m_axi_rid == ID_TABLE};
       error_history  <= {error_history[0], page_beat && m_axi_rresp[1]};
       decerr_history <= {decerr_history[0], m_axi_rresp == RESP_DECERR};
@@ -114,7 +114,7 @@ module shr_kvq_buffer_checker
   else $error("read-beat pulse does not follow the R handshake");
 
   a_desc_route :
-  assert property (@(posedge clk) !rst_n || !armed || (buffer_fe_desc_valid == desc_history[LANDING_DELAY-1]))
+  assert property (@(posedge clk) !rst_n || !armed || (buffer_fe_desc_valid == desc_accepted))
   else $error("descriptor beat not routed to the front end");
 
   a_table_route :

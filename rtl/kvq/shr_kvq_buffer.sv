@@ -85,9 +85,17 @@ module shr_kvq_buffer
     else m_axi_rready <= 1'b1;
   end
 
+  // Descriptor beats go to the front end from the input register, a cycle ahead of the other
+  // routes, so that the clocks of a descriptor error halt stop by the third edge after its last
+  // R beat.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_valid_s0 <= 1'b0;
-    else r_valid_s0 <= m_axi_rvalid;
+    if (!rst_n) begin
+      r_valid_s0 <= 1'b0;
+      buffer_fe_desc_valid <= 1'b0;
+    end else begin
+      r_valid_s0 <= m_axi_rvalid;
+      buffer_fe_desc_valid <= m_axi_rvalid && m_axi_rid == ID_DESCRIPTOR;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -99,6 +107,7 @@ module shr_kvq_buffer
   end
 
   assign buffer_fe_read_beat = r_valid_s0;
+  assign buffer_fe_desc = '{resp: r_resp_s0, data: r_data_s0};
 
   // SLOT TABLE
   slot_entry_t [HALF_SLOTS-1:0] entries;
@@ -156,13 +165,11 @@ module shr_kvq_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_valid_s1 <= 1'b0;
-      buffer_fe_desc_valid <= 1'b0;
       buffer_reader_table_valid <= 1'b0;
       buffer_reader_stop_valid <= 1'b0;
       buffer_fe_err_valid <= 1'b0;
     end else begin
       page_valid_s1 <= page_beat_s0;
-      buffer_fe_desc_valid <= r_valid_s0 && r_id_s0 == ID_DESCRIPTOR;
       buffer_reader_table_valid <= r_valid_s0 && r_id_s0 == ID_TABLE;
       buffer_reader_stop_valid <= page_beat_s0 && r_resp_s0[1];
       buffer_fe_err_valid <= page_beat_s0 && r_resp_s0[1];
@@ -181,7 +188,6 @@ module shr_kvq_buffer
     end
   end
 
-  assign buffer_fe_desc = '{resp: resp_s1, data: data_s1};
   assign buffer_reader_table = '{resp: resp_s1, data: data_s1};
 
   // READ ERRORS
@@ -412,11 +418,14 @@ module shr_kvq_buffer
   end
 
   // IDLE
+  // A descriptor beat in the input register is taken by the front end in this cycle, so it does
+  // not hold the flag low.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_fe_idle <= 1'b1;
     end else begin
-      buffer_fe_idle <= allocated == '0 && marker_count == '0 && !m_axi_rvalid && !r_valid_s0 &&
+      buffer_fe_idle <= allocated == '0 && marker_count == '0 && !m_axi_rvalid &&
+          !(r_valid_s0 && r_id_s0 != ID_DESCRIPTOR) &&
           !page_valid_s1 && !max_busy && !store_busy &&
           !quant_buffer_read_valid && !reader_buffer_alloc_valid && !buffer_quant_half_valid;
     end

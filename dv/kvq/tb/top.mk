@@ -51,7 +51,7 @@ kvq_test_seed = $(word 2,$(subst :, ,$(1)))
 # Tests that fail on a known design fault stay in the suite: they run with the
 # rest, their result is printed, and they do not fail the build. Each one is
 # listed with its reason in the README's known issues.
-KVQ_KNOWN_ISSUES := desc-error-window
+KVQ_KNOWN_ISSUES :=
 
 KVQ_ALL := $(foreach test,$(KVQ_TEST_SEEDS),kvq-$(call kvq_test_name,$(test)))
 KVQ_TESTS := $(filter-out $(addprefix kvq-,$(KVQ_KNOWN_ISSUES)),$(KVQ_ALL)) kvq-known-issues
