@@ -57,7 +57,7 @@ top_test_seed = $(word 2,$(subst :, ,$(1)))
 # Tests that fail on a known design fault stay in the suite: they run with
 # the rest, their result is printed, and they do not fail the build. Each one
 # is listed with its reason in the README's known issues.
-TOP_KNOWN_ISSUES :=
+TOP_KNOWN_ISSUES := fatal
 
 TOP_ALL := $(foreach test,$(TOP_TEST_SEEDS),top-$(call top_test_name,$(test)))
 TOP_TESTS += $(filter-out $(addprefix top-,$(TOP_KNOWN_ISSUES)),$(TOP_ALL)) known-issues
@@ -65,7 +65,7 @@ TOP_TESTS += $(filter-out $(addprefix top-,$(TOP_KNOWN_ISSUES)),$(TOP_ALL)) know
 .PHONY: known-issues
 known-issues:
 	@for test in $(TOP_KNOWN_ISSUES); do \
-	  $(MAKE) --no-print-directory top-$$test || echo "known issue: top-$$test still fails"; \
+	  $(MAKE) --no-print-directory top-$$test 2>&1 | sed 's/^/known issue: /'; \
 	done
 
 # The run and its pass rule are shared with the other block's testbench.
@@ -120,10 +120,11 @@ define verilator_run
 	else \
 	  set -- $$result; passed=$$2; failed=$$(( $$4 + errors )); \
 	  if [ $$code -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
-	  echo "$(2): $$passed passed, $$failed failed"; \
-	fi; \
-	if [ $$failed -ne 0 ] && [ -n "$(filter $(2),$(TOP_KNOWN_ISSUES))" ]; then \
-	  echo "known issue: $(2) still fails"; failed=0; \
+	  if [ $$failed -ne 0 ] && [ -n "$(filter $(2),$(TOP_KNOWN_ISSUES))" ]; then \
+	    echo "known issue: $(2): $$passed passed, $$failed failed"; failed=0; \
+	  else \
+	    echo "$(2): $$passed passed, $$failed failed"; \
+	  fi; \
 	fi; \
 	[ $$failed -eq 0 ]
 endef

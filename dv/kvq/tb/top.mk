@@ -62,7 +62,7 @@ kvq-test: $(KVQ_TESTS) kvq-cover-points
 
 kvq-known-issues:
 	@for test in $(KVQ_KNOWN_ISSUES); do \
-	  $(MAKE) --no-print-directory kvq-$$test || echo "known issue: kvq-$$test still fails"; \
+	  $(MAKE) --no-print-directory kvq-$$test 2>&1 | sed 's/^/known issue: /'; \
 	done
 
 # The run and its pass rule are shared with the other block's testbench.
@@ -109,10 +109,11 @@ define kvq_verilator_run
 	else \
 	  set -- $$result; passed=$$2; failed=$$(( $$4 + errors )); \
 	  if [ $$code -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
-	  echo "$(2): $$passed passed, $$failed failed"; \
-	fi; \
-	if [ $$failed -ne 0 ] && [ -n "$(filter $(2),$(KVQ_KNOWN_ISSUES))" ]; then \
-	  echo "known issue: $(2) still fails"; failed=0; \
+	  if [ $$failed -ne 0 ] && [ -n "$(filter $(2),$(KVQ_KNOWN_ISSUES))" ]; then \
+	    echo "known issue: $(2): $$passed passed, $$failed failed"; failed=0; \
+	  else \
+	    echo "$(2): $$passed passed, $$failed failed"; \
+	  fi; \
 	fi; \
 	[ $$failed -eq 0 ]
 endef
