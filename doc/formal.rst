@@ -427,6 +427,17 @@ quantizer's RTL.
      - as ``kvq_writer_jobs``
      - smtbmc with yices, k-induction of depth 14
      - 65 s
+   * - ``kvq_reader_table``
+     - ``shr_kvq_reader_table`` and ``shr_kvq_reader_arb``
+     - shipped size (8 jobs, 4 pairs, 5 store entries), tables of 1 to 4
+       beats
+     - abc bmc3, bounded to 13 cycles
+     - 42 s
+   * - ``kvq_reader_table_cover``
+     - as ``kvq_reader_table``
+     - as ``kvq_reader_table``
+     - smtbmc with yices, cover to 14 cycles
+     - 16 s
 
 Run times are wall-clock seconds of one ``make formal`` with all sixteen
 proofs sharing four cores, on a machine with a load average of about 70 on
@@ -549,6 +560,59 @@ induction close: marks never decrease along the queue, and a queued mark is
 either ahead of the count or behind it by less than the ends that can still
 retire before it.
 
+Block-table queue
+~~~~~~~~~~~~~~~~~
+
+``kvq_reader_table`` holds the reader's job queue and pair store,
+``shr_kvq_reader_table``, with the AR arbiter in front of it. Its ports are
+free except for these rules of the units around it:
+
+* jobs are dispatched at any time, with any tag not held by a job still in
+  the queue, either status and 1 to 64 pages;
+* every read on ID 65 returns one beat, in AR order and after any delay;
+  descriptor and page requests and ``arready`` are free;
+* the page sequencer's close is held until the head leaves, and the head
+  leaves only with no pair held or read and once it has taken its last pair,
+  failed validation or is closing;
+* a pair is taken only while it is offered to a head that is running, and
+  the head's beat counts the pairs taken.
+
+The harness writes each job's dispatch number (5 bits) into its table
+addresses, and the memory returns a read's address as its beat data. A beat
+in the store therefore names the job, table and beat index it was read for,
+whatever the job's tag. The proof shows, for every run of up to 13 cycles
+from reset, that:
+
+* the two reads of a pair leave on consecutive AR handshakes, source first,
+  for one beat index of one job, and in the order the table issued them;
+* each returning beat is routed to the store entry and the half that its read
+  was issued for, and is written there;
+* the pair's last beat leaves its entry free when the pair's job has closed
+  or is closing, and full otherwise;
+* a full entry holds the source and destination beat of one beat index of
+  one job still in the queue;
+* the pair offered while the head is not closing holds the head job's own
+  beats for its current beat index, so never those of an earlier job with
+  the same tag;
+* no more than four pairs are taken and not answered, and one store entry is
+  never held by jobs behind the head.
+
+The two run times in the table are from one ``make formal`` with all
+eighteen proofs at a load average of about 20 on 8 cores, which took 146
+seconds in all.
+
+The beat response codes are left out (the memory returns OKAY), and so are
+the error events. The check is bounded because abc pdr on the same harness was
+stopped after about five minutes without a result, and step 14 of the bounded
+check alone took more than three minutes. The cover run shows what the bound
+reaches: two pairs outstanding at step 10, a third pair taken at step 13, the
+last beat of a dropped pair at step 9, a pair taken by the page sequencer at
+step 10 and a second head at step 4. A fourth outstanding pair is not reached,
+so the four-pair limit and the kept entry are not tested by this proof. Two
+faults planted for them (a fifth pair read with four outstanding, and a first
+pair of a later job taking the kept entry) passed the proof at a depth of 12
+and are not in the fault table. Both properties are checked in simulation only.
+
 Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -586,6 +650,13 @@ Assertions in simulation
      - ``shr_kvq_writer_checker``
      - ``jobs_retire_in_order``, ``done_after_end_header``,
        ``done_after_its_bursts``
+   * - ``kvq_reader_table``
+     - ``shr_kvq_reader_checker``
+     - ``a_table_beat_entry``, ``a_dropped_pair_freed``,
+       ``a_full_entry_one_pair``, ``a_pair_of_head_job``, with the existing
+       ``a_table_landing``, ``a_table_pair_consecutive``,
+       ``a_table_pair_beat``, ``a_table_reads_outstanding`` and
+       ``a_entry_kept_for_head``
 
 The retire check has no concurrent form, because it restates the writer's
 retire expression over the marks in the end queue.
@@ -624,6 +695,21 @@ deliberate test faults, never applied to the design.
      - The head retires only when the count equals its mark, the first
        design's fault
      - Head not retired with its mark passed
+   * - ``kvq_reader_table``
+     - The issue order steps on every beat, so a destination beat lands in the
+       next pair's entry
+     - Beat routed to another entry, step 8
+   * - ``kvq_reader_table``
+     - A pair whose job starts to close in the cycle its last beat lands is
+       held full
+     - Dropped pair not freed, step 9
+   * - ``kvq_reader_table``
+     - Every held entry counts as the head job's, so a closing head drops a
+       pair read for a later job
+     - Pair of an open job not held full, step 10
+   * - ``kvq_reader_table``
+     - A descriptor read goes between the two reads of a pair
+     - Second read of a pair not next on the AR channel, step 7
 
 Not covered
 ~~~~~~~~~~~
@@ -639,3 +725,11 @@ Not covered
   simulation only.
 * That the quantizer passes end markers to the writer in job order, which the
   writer proof assumes, is checked in simulation only.
+* The block-table queue is proved to a bound of 13 cycles, which reaches
+  three pairs taken but not four. The four-pair limit, the kept entry and a
+  full store are checked in simulation only. Progress of the queue (that a
+  chosen pair is read and offered) is not proved.
+* With the fault that holds a pair full when its job starts to close in the
+  cycle of its last beat, the top-level tests ``lookahead-close`` (seed 127)
+  and ``table-error-reuse`` (seed 133) still passed. Only the proof covers
+  that case.

@@ -626,7 +626,7 @@ module shr_kvq_reader_checker
   always_ff @(posedge clk) begin
     if (job_accept) tag_seq[fe_reader_job.job] <= accept_seq;
     if (pair_issue) begin
-      entry_seq[request_entry] <= tag_seq[pair_job[request_entry]];
+      entry_seq[request_entry]  <= tag_seq[pair_job[request_entry]];
       issue_number[issue_write] <= pair_number;
     end
     if (table_ar) read_addr[read_write] <= m_axi_araddr;

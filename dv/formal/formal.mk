@@ -18,8 +18,8 @@ formal-topk-deep:
 	  topk_heap_deep topk_heap16
 
 # The quantizer's proofs and their faults alone
-KVQ_PROOFS := kvq_buffer kvq_frontend_jobs kvq_writer_retire kvq_writer_jobs kvq_reader_ring \
-  kvq_quant_ring
+KVQ_PROOFS := kvq_buffer kvq_frontend_jobs kvq_writer_retire kvq_writer_jobs kvq_reader_table \
+  kvq_reader_table_cover kvq_reader_ring kvq_quant_ring
 
 .PHONY: formal-kvq formal-kvq-faults
 

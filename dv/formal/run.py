@@ -18,7 +18,8 @@ PROOFS = ["topk_heap", "axi_rob", "topk_heap_cover", "axi_rob_cover", "axi_rd_is
           "frontend_jobs", "axi_queue", "fifo", "mul_queue", "walker_hazard"]
 # The quantizer's proofs, longest first
 KVQ_PROOFS = ["kvq_buffer", "kvq_frontend_jobs", "kvq_writer_retire", "kvq_writer_jobs",
-              "kvq_reader_ring", "kvq_quant_ring"]
+              "kvq_reader_table", "kvq_reader_table_cover", "kvq_reader_ring",
+              "kvq_quant_ring"]
 # A proof that fails on a known design fault stays in the run. Its counterexample is printed as
 # a known issue and does not fail the run; any other result of it still does.
 KNOWN_ISSUES = {}
@@ -96,9 +97,10 @@ def main():
     runs = []
     if args.faults:
         with open(FORMAL_DIR / "faults.csv", newline="") as table:
-            for fault in csv.DictReader(table):
+            for number, fault in enumerate(csv.DictReader(table)):
                 if fault["proof"] in args.proofs:
-                    fault_dir = build / "faults" / fault["proof"]
+                    # A proof can have several faults, so each gets its own folder.
+                    fault_dir = build / "faults" / f"{fault['proof']}_{number}"
                     runs.append((fault["proof"], apply_fault(fault, fault_dir),
                                  fault_dir / "run"))
         expected = "FAIL"
@@ -114,7 +116,7 @@ def main():
     total = time.monotonic() - started
 
     failed = 0
-    print(f"{'proof':<20}{'engine':<16}{'mode':<26}{'seconds':>8}  result")
+    print(f"{'proof':<24}{'engine':<16}{'mode':<26}{'seconds':>8}  result")
     for (name, sby_file, _), (_, status, seconds) in zip(runs, results):
         _, kind, engine = read_options(Path(sby_file).read_text())
         verdict = "ok" if status == expected else "FAILED"
@@ -122,7 +124,7 @@ def main():
             verdict = f"known issue: {KNOWN_ISSUES[name]}"
         elif status != expected:
             failed += 1
-        print(f"{name:<20}{engine:<16}{kind:<26}{seconds:8.1f}  {status} ({verdict})")
+        print(f"{name:<24}{engine:<16}{kind:<26}{seconds:8.1f}  {status} ({verdict})")
     print(f"total {total:.1f} s wall clock, {len(runs) - failed} of {len(runs)} as expected")
     return 1 if failed else 0
 
