@@ -294,6 +294,14 @@ Tests
        after the job's last half is issued. Once in order with no
        backpressure, with the capture registers checked, and once under
        random stalls with reordered bursts.
+   * - ``kvq-table-close-stall``
+     - A one-page job, then a job of 17 to 48 pages that fails at page 0 on
+       either table (SLVERR and DECERR) or on either address fault.
+       ``arready`` is held low for 4, 8 or 40 cycles, from 0 to 27 cycles after
+       the first job's destination table beat, so that the long job fails
+       while its second pair waits for the AR channel. The capture registers
+       are checked after each run. Fails if no run ends the long job with its
+       second pair never read.
    * - ``kvq-tail-fetch``
      - One job rung, then more posted and rung at steps from its
        descriptor's AR to a few cycles past its data, so that ``DESC_TAIL``

@@ -55,6 +55,7 @@ class shr_kvq_tests;
       "table-error-reuse": table_error_reuse();
       "write-error-halves": write_error_halves();
       "late-page-error": late_page_error();
+      "table-close-stall": table_close_stall();
       default: scoreboard.error($sformatf("no test named %s", name));
     endcase
     env.check_interrupts();
@@ -318,5 +319,6 @@ class shr_kvq_tests;
   `include "shr_kvq_tests_timing.svh"
   `include "shr_kvq_tests_rings.svh"
   `include "shr_kvq_tests_short.svh"
+  `include "shr_kvq_tests_coverage.svh"
 
 endclass

@@ -43,6 +43,7 @@ KVQ_TEST_SEEDS := \
   table-error-reuse:133 \
   write-error-halves:134 \
   late-page-error:135 \
+  table-close-stall:136 \
   random-start:124
 
 kvq_test_name = $(word 1,$(subst :, ,$(1)))
