@@ -206,9 +206,11 @@ module shr_power_monitor
     if (!rst_n && power_on_done) check_reset_outputs("as rst_n falls");
   end
 
+  // A falling clock at time 0 comes before the variables' initial values are
+  // settled under a random start, and no reset can have ended by then.
   always @(negedge clk) begin
     if (!rst_n && (power_on_done || power_on_edges >= 2)) check_reset_outputs("in reset");
-    else if (u_core.seen_reset && release_edges < 3)
+    else if ($time > 0 && u_core.seen_reset && release_edges < 3)
       check_reset_outputs("in the two cycles after reset");
   end
 

@@ -242,6 +242,9 @@ class shr_kvq_tests;
     end
     env.wait_jobs();
     $display("back-to-back: STATUS.IN_FLIGHT read %0d at most", most);
+
+    // 64 jobs posted at once must fill all eight tags of the job table
+    if (most != 8) scoreboard.error($sformatf("STATUS.IN_FLIGHT never read 8 (at most %0d)", most));
     if (!jobs[JOBS-1].completed) return;
     cycles   = jobs[JOBS-1].record_cycle - jobs[0].doorbell_cycle;
     per_page = real'(cycles) / real'(JOBS);
