@@ -37,7 +37,19 @@ module shr_fifo #(
     if (push) entries[write_pointer] <= push_data;
   end
 
-  assign pop_data = entries[read_pointer];
+  // With a depth that is no power of two the read is a choice among the
+  // entries, so that no pointer value reads past the end of the array and the
+  // netlist can be proved against the RTL.
+  if (DEPTH == 2 ** POINTER_BITS) begin : g_read_direct
+    assign pop_data = entries[read_pointer];
+  end else begin : g_read_chosen
+    always_comb begin
+      pop_data = entries[0];
+      for (int entry = 1; entry < DEPTH; entry++) begin
+        if (read_pointer == POINTER_BITS'(entry)) pop_data = entries[entry];
+      end
+    end
+  end
 
   // POINTERS AND FLAGS
   always_comb begin

@@ -230,9 +230,19 @@ module shr_kvq_reader_table
   addr_t request_src_addr;
   addr_t request_dst_addr;
   logic request_cancel;
+  logic request_closing;
+
+  // Entry lookups compare the index with each entry, so that no index value
+  // reads past the end of the five entries.
+  always_comb begin
+    request_closing = 1'b0;
+    for (int entry = 0; entry < PAIR_ENTRIES; entry++) begin
+      if (request_entry == pair_index_t'(entry)) request_closing = closing_owned[entry];
+    end
+  end
 
   assign request_cancel = table_req_valid && !table_req_second && !table_req_taken &&
-      closing_owned[request_entry];
+      request_closing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,6 +420,15 @@ module shr_kvq_reader_table
 
   // ERROR EVENTS
   // Every failing beat is reported, also one of a dropped pair, with the job that read it.
+  job_t arrival_job;
+
+  always_comb begin
+    arrival_job = '0;
+    for (int entry = 0; entry < PAIR_ENTRIES; entry++) begin
+      if (arrival.entry == pair_index_t'(entry)) arrival_job = pair_job[entry];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_fe_err_valid <= 1'b0;
@@ -423,7 +442,7 @@ module shr_kvq_reader_table
       reader_fe_err <= '{
           write: 1'b0,
           resp: buffer_reader_table.resp,
-          job: pair_job[arrival.entry],
+          job: arrival_job,
           source: arrival_is_dst ? RCLASS_DST_TABLE : RCLASS_SRC_TABLE,
           addr: arrival_is_dst ? arrival.dst_addr : arrival.src_addr
       };
