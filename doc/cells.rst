@@ -29,7 +29,9 @@ four cycles or more closes its loop through one adder.
    * - ``shr_fp32_add``
      - 3, or 4 with ``ROUND_STAGE``
      - FP32 sum. Stage 1 aligns the smaller operand on the exponent
-       difference. Stage 2 adds; a negative difference of equal exponents
+       difference. Its sticky bit comes from each operand's trailing zeros
+       and the shift of each direction, alongside the swap, and not from
+       the bits that the shifter pushes out. Stage 2 adds; a negative difference of equal exponents
        takes the reverse subtraction so no negate is needed. Stage 3 has two
        paths. A sum that needs a shift of two places or less is rounded. A
        longer shift only follows a subtraction of operands whose exponents

@@ -19,10 +19,17 @@ module shr_fp32_add
   localparam int unsigned SIG_W = FRAC_W + 1;
   localparam int unsigned EXT_W = SIG_W + 3;  // significand, guard, round, sticky
   localparam int unsigned SUM_W = EXT_W + 1;  // with carry
-  localparam int unsigned ALIGN_W = 32;  // bits that a right shift can push out
-  localparam int unsigned SHIFT_W = $clog2(ALIGN_W);
+  localparam int unsigned SHIFT_W = 5;  // shifts of 32 places or more are cut to 31
   localparam int unsigned LZ_W = $clog2(SUM_W + 1);
   localparam int unsigned NORM_EXP_W = EXP_W + 2;  // signed, holds underflow and overflow
+
+  // Zeros below the lowest one of a value that is never zero
+  function automatic logic [SHIFT_W-1:0] trailing_zeros(input logic [SIG_W-1:0] value);
+    trailing_zeros = '0;
+    for (int bit_index = SIG_W - 1; bit_index >= 0; bit_index--) begin
+      if (value[bit_index]) trailing_zeros = SHIFT_W'(bit_index);
+    end
+  endfunction
 
   // OPERAND FLOPS
   logic  valid_s0;
@@ -72,6 +79,8 @@ module shr_fp32_add
   logic big_sign_s0;
   logic [SIG_W-1:0] big_sig_s0;
   logic [SIG_W-1:0] small_sig_s0;
+  logic [SHIFT_W-1:0] a_shift_s0;  // when a is the smaller operand
+  logic [SHIFT_W-1:0] b_shift_s0;
   logic [SHIFT_W-1:0] shift_s0;
 
   always_comb begin
@@ -82,25 +91,38 @@ module shr_fp32_add
     big_sign_s0 = swap_s0 ? b_s0[31] : a_s0[31];
     big_sig_s0 = swap_s0 ? b_sig_s0 : a_sig_s0;
     small_sig_s0 = swap_s0 ? a_sig_s0 : b_sig_s0;
-    if (swap_s0) shift_s0 = b_minus_a_s0[EXP_W-1:SHIFT_W] != '0 ? '1 : b_minus_a_s0[SHIFT_W-1:0];
-    else shift_s0 = a_minus_b_s0[EXP_W-1:SHIFT_W] != '0 ? '1 : a_minus_b_s0[SHIFT_W-1:0];
+    a_shift_s0 = b_minus_a_s0[EXP_W-1:SHIFT_W] != '0 ? '1 : b_minus_a_s0[SHIFT_W-1:0];
+    b_shift_s0 = a_minus_b_s0[EXP_W-1:SHIFT_W] != '0 ? '1 : a_minus_b_s0[SHIFT_W-1:0];
+    shift_s0 = swap_s0 ? a_shift_s0 : b_shift_s0;
+  end
+
+  // STAGE 1: STICKY
+  // Bit j of the smaller significand falls below the round bit when j + 3 <= shift. The sticky
+  // bit is therefore taken from each operand's trailing zeros and each direction's shift,
+  // alongside the swap, because an OR of the shifted-out bits missed the clock.
+  logic [SHIFT_W-1:0] a_trailing_s0;
+  logic [SHIFT_W-1:0] b_trailing_s0;
+  logic a_sticky_s0;
+  logic b_sticky_s0;
+  logic sticky_s0;
+
+  always_comb begin
+    a_trailing_s0 = trailing_zeros({1'b1, a_s0[22:0]});
+    b_trailing_s0 = trailing_zeros({1'b1, b_s0[22:0]});
+    a_sticky_s0 = !a_zero_s0 && {1'b0, a_shift_s0} >= {1'b0, a_trailing_s0} + (SHIFT_W + 1)'(3);
+    b_sticky_s0 = !b_zero_s0 && {1'b0, b_shift_s0} >= {1'b0, b_trailing_s0} + (SHIFT_W + 1)'(3);
+    sticky_s0 = swap_s0 ? a_sticky_s0 : b_sticky_s0;
   end
 
   // STAGE 1: ALIGN
-  // Everything shifted below the round bit is ORed into the sticky bit.
-  logic [EXT_W+ALIGN_W-1:0] small_wide_s0;
+  logic [EXT_W-2:0] small_shifted_s0;  // with guard and round
   logic [EXT_W-1:0] small_aligned_s0;
   logic [EXT_W-1:0] big_ext_s0;
-  logic [EXT_W-1:0] small_ext_s0;
 
   always_comb begin
-    small_ext_s0 = {small_sig_s0, 3'b000};
     big_ext_s0 = {big_sig_s0, 3'b000};
-    small_wide_s0 = {small_ext_s0, {ALIGN_W{1'b0}}} >> shift_s0;
-    small_aligned_s0 = {
-      small_wide_s0[EXT_W+ALIGN_W-1:ALIGN_W+1],
-      small_wide_s0[ALIGN_W] | (small_wide_s0[ALIGN_W-1:0] != '0)
-    };
+    small_shifted_s0 = {small_sig_s0, 2'b00} >> shift_s0;
+    small_aligned_s0 = {small_shifted_s0, sticky_s0};
   end
 
   // STAGE 1 FLOPS
