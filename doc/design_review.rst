@@ -249,3 +249,91 @@ written.
      - The last byte (source +8,191, destination +4,415) is checked, with
        the frame product at full width
      - ``kvq-address-fault``
+
+Quantizer short jobs
+--------------------
+
+One-page jobs back to back first ran at 603 cycles a page, because the
+descriptor reads, the block-table reads and the table lookahead each waited a
+memory latency per request and only four jobs were in flight. The change to
+eight jobs, overlapped descriptor reads and a block-table queue was reviewed in
+the same way, by a reviewer who had no part in it, with the requirements and
+the whole quantizer plan in hand. It found the faults below, and the plan and
+the specification were fixed before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q11
+     - A job of 100 pages (seven table beats) followed by one-page jobs, with
+       four pair entries: the long job's beat 0 and the first pairs of the
+       next three jobs fill the store, the long job's beat 1 queues behind
+       the fifth job's request, and the long job stops before page 16, so the
+       block hangs
+     - Serious
+     - The pair store has one entry more than the pairs in flight, one entry
+       is always kept for the head job's next beat, and that request goes
+       ahead of other jobs' first pairs
+     - ``kvq-long-then-short`` (jobs of 33 to 100 pages among one-page
+       jobs under random backpressure, at the pair limit), ``kvq-random-mix-1``
+       to ``-3``, the reader checker's assertion of the kept entry
+   * - Q12
+     - Descriptors D0 to D7 are read back to back and D0 answers SLVERR. D1
+       to D7 answer OKAY after fatal status, so they either ran after the
+       halt or were skipped with the fetch index at D8, and an early
+       re-enable matched stale beats on ID 64 to new reads
+     - Serious
+     - Descriptors ahead of the failed one are taken and run, the beats of
+       later ones are discarded, the fetch index goes back to the failed one,
+       and fatal status waits for the dispatched jobs and every read on ID 64
+     - ``kvq-desc-error-window`` (the first, a middle and the last of eight
+       reads, with and without a job running, re-enabled during the drain and
+       after it, every descriptor completed once), ``make formal``
+       (quantizer job order)
+   * - Q13
+     - A job of 17 pages closes on an address fault at page 0 while its beat
+       1 pair is in flight. Its tag is freed, a later job on the same tag
+       takes the beat as its own and reads and writes the first job's frame
+       16, reporting success. A close between the two reads of a pair left
+       one beat unmatched on ID 65
+     - Serious
+     - Pairs in flight count with the job's reads, so its record and tag
+       wait for them. The drop is recorded in the queue entry at the close,
+       and a pair is issued whole or not at all
+     - ``kvq-table-error-reuse`` (address faults and table errors with pairs
+       in flight and the tags taken again at once, frames and records against
+       the model), ``make formal`` (block-table queue, bounded at 13 cycles)
+   * - Q14
+     - The budget misstated two bounds. V(p) lives about 486 cycles, so the
+       half-slots give about 122 cycles a page rather than 112. An end marker
+       in a half-slot makes a one-page job hold three slots and binds at
+       about 165, and a tag held to the record's write response stretches a
+       job to about 1,430 cycles
+     - Serious
+     - The end marker travels beside the ring and takes no slot, and the tag
+       is freed when the record is issued, with its interrupt flag carried in
+       the writer
+     - ``kvq-back-to-back`` (64 one-page jobs, fails above 200 cycles a
+       page)
+   * - Q15
+     - A write error for page p arrives while a later half of the same job is
+       between its bursts 3 and 4, and a stop at once left that half
+       incomplete
+     - Minor
+     - A stop takes effect at the next half boundary
+     - ``kvq-write-error-halves`` (write errors timed into each of the eight
+       burst positions of a later half), ``make formal`` (reader ring: every
+       allocated half issues all its bursts)
+   * - Q16
+     - A one-page job's page read error arrives after its end marker is
+       placed, and the close placed a second marker
+     - Minor
+     - Closing a job whose marker is placed records the error only
+     - ``kvq-late-page-error`` (page errors on the last page of one-page jobs
+       back to back), ``make formal`` (reader ring: one marker per job)
