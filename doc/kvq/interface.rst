@@ -157,7 +157,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] ``BUSY``: a job in flight or a descriptor fetched or being fetched.
+     - [0] ``BUSY``: a job in flight, a record not yet answered, or a
+       descriptor fetched or being fetched.
        [1] ``HALTED``: fatal halt, cleared by writing ``ENABLE`` = 1.
        [2] ``ASLEEP``: unit clocks stopped. [7:4] ``IN_FLIGHT``: jobs in flight,
        0 to 8
