@@ -68,7 +68,7 @@ page as an FP8 frame (E4M3 or E5M2, chosen per job) with one power-of-two
 scale for K and one for V and the keys' per-channel minimum and maximum codes
 inline. It has the same kinds of port as the engine: one AXI4 manager
 (512-bit data, 40-bit addresses, 7-bit IDs), one APB4 subordinate and one
-level interrupt, on one clock.
+level interrupt, on one clock. This is release 1.0 of the quantizer.
 
 ```
               APB                         AXI4 manager
@@ -90,11 +90,15 @@ level interrupt, on one clock.
 ### Features
 
 - Jobs of 1 to 65,535 pages from two block tables (source and destination),
-  descriptor and completion rings, four jobs in flight, the engine's register
+  descriptor and completion rings, eight jobs in flight, the engine's register
   layout and interrupt causes (register header in `sw/shr_kvq_regs.h`). The
-  ring, APB, interrupt, error-capture and clock-enable logic is shared with
-  the engine's front end in `rtl/common`.
-- One page read beat a cycle: both block tables fetched one beat ahead, each
+  ring, APB, interrupt, error-capture, clock-enable, halt and job-pointer
+  logic is shared with the engine's front end in `rtl/common`.
+- Short jobs overlap: up to eight descriptor reads outstanding, block-table
+  beats read as source and destination pairs, up to four pairs outstanding
+  into a five-entry pair store that always keeps one entry for the head job's
+  next beat, and a job's tag freed as soon as its record is issued.
+- One page read beat a cycle: the head job's tables read one pair ahead, each
   half (K or V of a page) read as eight 8-beat bursts into one of eight
   half-slots on sixteen one-port 64 × 256 macros, landing by ID and beat
   count with bursts returned in any order and interleaved.
@@ -105,8 +109,9 @@ level interrupt, on one clock.
   write beat, the per-channel key summary and a five-beat trailer.
 - Nine write bursts a page on one ID, with completions between them, page and
   job retirement in order, and the number of leading pages written reported
-  on every error. Every job, failed or not, closes with an end marker in the
-  half-slot ring, so completions stay in job order.
+  on every error. Every job, failed or not, closes with an end marker that
+  travels in ring order beside the half-slots without taking one, so
+  completions stay in job order.
 - Descriptor validation, read errors on pages and on either block table,
   address faults, write errors and the engine's fatal halt, all with status
   codes and error capture.
@@ -140,11 +145,15 @@ make model               # the Murphi models of the read stream and the append h
 make synth               # the engine through synthesis at the slow corner
 make synth-kvq           # the quantizer likewise
 make pnr                 # each engine unit through layout at both corners
+make pnr-kvq             # each quantizer unit likewise
 make eqcheck             # each engine unit's synthesized netlist against its RTL
 make eqcheck-routed      # each engine unit's routed netlist against its RTL
 make eqcheck-top         # the engine's top level with its units as black boxes
+make eqcheck-kvq eqcheck-routed-kvq eqcheck-top-kvq   # the same for the quantizer
 make gls-smoke gls-reset # the synthesized netlist in simulation, and leaving reset from X
+make gls-kvq-smoke gls-kvq-reset                      # the same for the quantizer
 make power               # report_power of the standard job's windows
+make power-kvq           # the same for the standard quantize job
 ```
 
 The tools, their versions and which one runs each step are listed in
@@ -183,39 +192,51 @@ backpressure, measured by the testbench's monitors (`make kvq-standard`).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Doorbell to completion record | at most 290,000 cycles | 265,125 cycles |
-| Cycles with a valid read beat, first page beat to last | at least 90% | 99.51% |
+| Doorbell to completion record | at most 290,000 cycles | 264,736 cycles |
+| Cycles with a valid read beat, first page beat to last | at least 90% | 99.54% |
 | Bytes read over pages, block tables and descriptor | within 1% | 16,793,664, equal |
 | Bytes written | the frames' K, V and trailer beats and the record | 9,043,968 and 64, equal |
 | Codes, scales, trailers and records | equal to the model | equal |
 | Lane operand loads over valid words (`make kvq-power`) | at most 2% more | 0.000% more |
 | Unit clock edges while idle (every test) | none | 0 |
 
-One-page jobs back to back, with the format changing between them, run at
-603 cycles a page (`make kvq-back-to-back`), because each job's two block-table
-reads go out one after the other on one ID. The unit clocks start on the
-second edge after a posting write and stop by the second edge after the last
-R beat or B response, against a bound of three (`make kvq-power`).
+### Quantizer one-page jobs
+
+64 one-page jobs posted together, the format changing between them,
+300-cycle memory, no backpressure (`make kvq-back-to-back`).
+
+| Figure | Target | Measured |
+|---|---|---|
+| Doorbell to the last completion record, a page | at most 200 cycles | 154.6 cycles (9,894 in all) |
+| Jobs in flight (`STATUS.IN_FLIGHT`) | up to 8 | 8 |
+| Frames and records | equal to the model | equal |
+
+The unit clocks start on the second edge after a posting write and stop by
+the second edge after the last R beat or B response, against a bound of three
+(`make kvq-power`). After a halt they stop by the third edge
+(`make kvq-desc-error-window`, `make kvq-fatal-descriptor`).
 
 ### Verification
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests of both blocks, directed and constrained random | `make test` | all pass |
+| Unit and top-level tests of both blocks, directed and constrained random | `make test` | all pass but the engine's `top-fatal`, on the known-issue list |
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
-| Proofs, engine and quantizer | `make formal` | 16 of 16 (10 engine, 6 quantizer), 45 s |
-| Lines and branches, engine units | `make coverage` | 99.4% of lines (2,513 of 2,529), 99.0% of branches (3,566 of 3,603) |
-| Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,170), 100.0% of branches (1,146) |
-| Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 102 of 102 |
+| Proofs, engine and quantizer | `make formal` | 18 of 18 (10 engine, 8 quantizer), 57 s |
+| Lines and branches, engine units | `make coverage` | 99.5% of lines (2,531 of 2,544), 99.0% of branches (3,864 of 3,903) |
+| Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,156), 99.9% of branches (1,173 of 1,174) |
+| Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127 |
 
 Every engine unit is at 95% or more of its lines and branches; the lowest is the
-multiply array's branches at 95.0%. Every quantizer unit is at 100% of both.
-Two default arms of the engine's state machines and three of the
-quantizer's are excluded, each with its reason in
-`dv/coverage/exclusions.txt`. The proofs are described in `doc/formal.rst`;
-the engine's reorder buffer and heap checks are bounded (see the known
-issues), and the quantizer's six are unbounded.
+multiply array's branches at 95.0%. Every quantizer unit is at 100% of its
+lines and all but one at 100% of its branches (see the known issues). Three
+default arms that cannot run are excluded, one in the engine's top-k selector
+and two in the common cells that both blocks use, each with its reason in
+`dv/coverage/exclusions.txt`. The proofs are
+described in `doc/formal.rst`. The engine's reorder buffer and heap checks and
+the quantizer's block-table queue check are bounded (see the known issues);
+the quantizer's other proofs are unbounded.
 
 ### Implementation
 
@@ -225,11 +246,11 @@ corner, and the target fails on a negative slack in the path report at
 
 | Figure | Engine (`make synth`) | Quantizer (`make synth-kvq`) |
 |---|---|---|
-| Cells | 970,322 | 105,583 |
-| Registers | 191,890 | 28,038 |
-| Area | 147,618 um² | 40,460 um² |
+| Cells | 970,322 | 136,335 |
+| Registers | 191,890 | 36,232 |
+| Area | 147,618 um² | 44,869 um² |
 | Macros | 4 × fakeram7_256x256, 2 × fakeram7_128x64 | 16 × fakeram7_64x256 |
-| Worst slack of the path report | +9.1 ps, multiply array's pass-1 tree | +322.9 ps, reader's destination frame address |
+| Worst slack of the path report | +9.1 ps, multiply array's pass-1 tree | +304.1 ps, front end's `PERF_PAGES` sum |
 
 Layout (`make pnr`) runs the engine's units one at a time, each at full size,
 at the slow (WC) and fast (BC) corners at 2,500 ps, from the unit netlists of
@@ -253,6 +274,26 @@ between units) is proved against its RTL with the units as black boxes
 smoke job in simulation with the same result as the RTL (`make gls-smoke`),
 and started from unknown state it leaves reset with every control output known
 (`make gls-reset`).
+
+The quantizer (`make pnr-kvq`) is laid out the same way, unit by unit at full
+size, from the same config and SDC and the unit netlists of
+`make synth-kvq-units`. Every net is routed, the router reports no DRC
+violation, and every port has a minimum and a maximum delay.
+
+| Unit | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
+|---|---|---|---|---|---|---|---|
+| Front end | 22,824 | 3,176 | +507.2 | +47.4 | +602.5 | +18.8 | proved |
+| Page reader | 35,703 | 5,117 | +585.9 | +34.3 | +854.5 | +15.4 | proved |
+| Page buffer (16 macros) | 24,731 | 28,071 | +677.3 | +33.1 | +810.2 | +18.3 | proved |
+| Quantizer | 56,542 | 7,811 | +549.3 | +45.0 | +755.0 | +18.7 | proved |
+| Writer | 30,480 | 4,302 | +769.2 | +46.0 | +868.4 | +19.2 | proved |
+
+Every synthesized unit netlist of the quantizer is proved equal to its RTL
+(`make eqcheck-kvq`), the routed ones too (`make eqcheck-routed-kvq`), and the
+top level with its five units as black boxes (`make eqcheck-top-kvq`). The
+netlist of `make synth-kvq` runs the smoke test with the same result and
+cover-point lines as the RTL (`make gls-kvq-smoke`), and from unknown state it
+leaves reset with every control output known (`make gls-kvq-reset`).
 
 ### Power
 
@@ -278,8 +319,29 @@ Figures in mW:
 | Front end | 1.39 | 1.40 | 1.39 | 1.39 |
 | Engine, sum of units | 133.14 | 150.90 | 3.94 | 136.73 |
 
-`syn/README.rst` has the method and what each figure annotates. The
-quantizer has no power figure yet.
+These engine figures are of the `make synth` netlist before the FP32 adder's
+alignment stage was rebalanced and the front end's halt and job-pointer logic
+moved into the common cells; `make power` has not been run again since.
+
+`make power-kvq` does the same for the quantizer on the `make synth-kvq`
+netlist, from two windows of the standard quantize job (1,000 cycles in the
+page stream, and 32 idle cycles after the job with every unit clock stopped).
+The job average weights the stream window by the 263,603 cycles from the first
+page beat to the last and the other 1,133 at idle power. The figures leave out
+the same as the engine's, the top level's cells (the four unit clock gates
+among them) and real SRAM power, since the macros' Liberty files are
+placeholders. Figures in mW:
+
+| Unit | Stream | Idle | Job average |
+|---|---|---|---|
+| Page buffer (16 macros) | 22.05 | 2.091 | 21.97 |
+| Quantizer | 7.19 | 0.091 | 7.16 |
+| Writer | 3.59 | 0.042 | 3.57 |
+| Page reader | 3.36 | 0.061 | 3.35 |
+| Front end | 2.04 | 2.038 | 2.04 |
+| Quantizer, sum of units | 38.23 | 4.323 | 38.09 |
+
+`syn/README.rst` has the method and what each figure annotates.
 
 ## Known issues
 
@@ -290,28 +352,27 @@ Engine:
   the gate. Synthesis builds the paths between registers for 85% of the
   period to reach this, while the constraints keep 2,500 ps; with the tool's
   default settings the path report of an earlier build was −306 ps.
-- The multiply array synthesized alone (`make synth-unit-mul_array`, the
-  netlist that layout takes) misses the synthesis gate by 59.2 ps, on a
-  register path inside an FP32 adder's alignment stage of a head tree. Its
-  layout closes timing at both corners after repair (+637.0 ps setup at WC),
-  and the same unit inside `make synth` passes, but `make synth-units` fails
-  until that stage is shortened in the RTL.
 - The units have not been assembled into one layout, so the paths between
   units are covered only by the port budgets of the constraints. No DRC or
   LVS deck has been run on the GDS beyond the router's own checks.
-- The top-level equivalence proof (`make eqcheck-top`) runs with the
-  checker's guard against pulses on clocks and resets turned off, because
-  with it on the proof ends undecided. Glitch-free unit clocks are argued from
-  the clock-gate latch, not proved, and the top of the `make synth` netlist
-  itself is not proved, because synthesis reshapes the ports of the kept
-  units. `make eqcheck` has not been run again on the current synthesized
+- The top-level equivalence proofs (`make eqcheck-top`,
+  `make eqcheck-top-kvq`) run with the checker's guard against pulses on
+  clocks and resets turned off, because with it on the checker refuses the
+  netlist, a gated clock reaching a boxed unit's clock pin. The gated unit
+  clocks and the synchronized reset are therefore proved only at clock edges,
+  not free of pulses between them, which is argued from the clock-gate latch
+  and the synchronizer's structure (`syn/README.rst`, Equivalence). The top
+  of the `make synth` netlist itself is not proved, because synthesis
+  reshapes the ports of the kept units. `make eqcheck` has not been run again on the current synthesized
   unit netlists; their routed netlists are proved.
 - The gate-level runs are functional only (no cell delays) and cover the
   smoke job and the reset bench. The bound checkers are left out of netlist
   runs, because their targets' internal signals are gone.
 - The power figure leaves out the clock tree, the wires and the top level's
   clock gates, and the idle cycles around the passes are weighted at idle
-  power, so the job average is a lower bound.
+  power, so the job average is a lower bound. It is of the netlist before
+  the adder's alignment stage was rebalanced and the front end's halt logic
+  moved into the common cells.
 - Two proofs are bounded. The reorder buffer is proved for 16 cycles at 2
   slots (an unbounded run at 4 slots gave no answer in 9 minutes). The heap
   is checked at 8 entries, every level included, for 8 cycles (one operation)
@@ -340,27 +401,45 @@ Engine:
 - After a failed attend, the next job's products wait in the output unit until
   the failed job's running sums have arrived and been dropped, so error
   recovery costs a few cycles more than a clean job boundary.
-- Posted descriptors keep the engine's unit clocks awake during a halt's
-  drain, which probably holds them one edge longer after a halt than the
-  specification's bound. This was found by reading the shared clock-enable
-  logic and has no test.
+- After a descriptor read error with no job in flight, the unit clocks stop
+  7 edges after the failing R beat, against the specification's bound of 3
+  (Power). The beat passes the reorder buffer's input register, skid queue,
+  SRAM bank and output queue before the front end sees it, so the AXI engine
+  is busy for five of those edges. `top-fatal` fails on this check and is on
+  the known-issue list (`make known-issues`); its other checks pass. Two
+  attempts to shorten the path reached 5 edges and broke checker rules of
+  the reorder buffer, and meeting 3 would need a bypass for error beats in
+  the read return path. After a completion write error and after every
+  other halt the clocks stop by the third edge.
 
 Quantizer:
 
-- The quantizer has been through synthesis only. Layout, equivalence,
-  gate-level runs and a power figure have not been run for it.
-- One-page jobs back to back run at 603 cycles a page, because a job's
-  destination block-table read waits for its source block-table read on the
-  same ID. The specification sets no target for this rate.
+- The units are laid out one at a time, as for the engine, and not assembled
+  into one layout, so the paths between units are covered only by the port
+  budgets of the constraints. No DRC or LVS deck has been run beyond the
+  router's own checks.
+- The gate-level runs are functional only (no cell delays) and cover the
+  smoke test and the reset bench, on the netlist of `make synth-kvq`.
+- The power figure leaves out the clock tree, the wires, the top level's
+  cells (the four unit clock gates among them), glitches and real SRAM power
+  (the macros' figures come from the platform's placeholder library), and
+  counts the cycles outside the page stream at idle power, so the job average
+  is a lower bound.
 - The ring proofs run one unit at a time, each assuming at its ports what the
   others show; the three units are not proved together. No proof shows
   progress, only that nothing happens early, twice or out of order. The
-  buffer proof leaves out the data path, and the writer proofs run at 4 track
-  entries instead of 32.
+  buffer proof leaves out the data path, and the
+  writer proofs run at 4 track and 4 end-queue entries instead of 32 and 8.
+- The block-table queue proof is bounded at 13 cycles, in which no fourth
+  pair is outstanding, so the four-pair limit and the entry kept for the head
+  job are checked by assertions in simulation only.
+- One branch of the quantizer's front end (a dispatched job waiting while the
+  reader's job queue is full) is never taken. It is unreachable by reasoning,
+  because the reader's queue has as many places as there are tags and a job
+  leaves it before its tag frees, but this is not proved.
+- The testbench's check that no ninth job holds a tag counts a job as holding
+  it only while the job has reads, bursts or records still to come, and it
+  allows descriptor reads up to 8 cycles after a failing descriptor beat,
+  because the specification gives no latency for the stop.
 - Two deliberate test bugs, M13 and M29, survive because they are equivalent
   in the block, and are waived with their reasons rather than proved.
-- `PERF_PAGES` counts every page whose nine bursts were answered OKAY,
-  including pages of a failed job whose bursts were already in flight, so
-  after a write error the count depends on timing.
-- How fast the unit clocks stop once a halt has drained is not timed by the
-  tests; only the idle period after it is checked.
