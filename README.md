@@ -246,27 +246,29 @@ corner, and the target fails on a negative slack in the path report at
 
 | Figure | Engine (`make synth`) | Quantizer (`make synth-kvq`) |
 |---|---|---|
-| Cells | 970,322 | 136,335 |
-| Registers | 191,890 | 36,232 |
-| Area | 147,618 um² | 44,869 um² |
+| Cells | 976,600 | 136,335 |
+| Registers | 192,048 | 36,232 |
+| Area | 148,538 um² | 44,869 um² |
 | Macros | 4 × fakeram7_256x256, 2 × fakeram7_128x64 | 16 × fakeram7_64x256 |
-| Worst slack of the path report | +9.1 ps, multiply array's pass-1 tree | +304.1 ps, front end's `PERF_PAGES` sum |
+| Worst slack of the path report | +96.7 ps, an FP32 adder's alignment stage in the multiply array | +304.1 ps, front end's `PERF_PAGES` sum |
 
 Layout (`make pnr`) runs the engine's units one at a time, each at full size,
 at the slow (WC) and fast (BC) corners at 2,500 ps, from the unit netlists of
 `make synth-units`. Slacks are in picoseconds after routing and extraction;
-every net is routed and the router reports no DRC violation. The routed
-netlist of every unit is proved equal to its RTL (`make eqcheck-routed`).
+every net is routed, the router reports no DRC violation, and every port has
+a minimum and a maximum delay. Every unit's synthesized netlist
+(`make eqcheck`) and routed netlist (`make eqcheck-routed`) is proved equal to
+its RTL.
 
 | Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
 |---|---|---|---|---|---|---|
-| Front end | 17,476 | +449.7 | +50.1 | +569.2 | +19.5 | proved |
+| Front end | 17,441 | +461.3 | +47.7 | +576.1 | +18.6 | proved |
 | Page walker | 64,249 | +601.9 | +24.2 | +851.3 | +18.4 | proved |
 | AXI engine | 68,263 | +735.3 | +30.0 | +843.7 | +15.3 | proved |
-| Multiply array | 514,575 | +637.0 | +8.4 | +803.5 | +3.0 | proved |
+| Multiply array | 521,115 | +605.0 | +24.0 | +803.8 | +5.5 | proved |
 | Top-k selector | 34,816 | +534.6 | +48.7 | +870.5 | +19.7 | proved |
-| Softmax unit | 75,124 | +466.2 | +53.7 | +837.3 | +18.1 | proved |
-| Output unit | 305,381 | +657.4 | +15.4 | +839.9 | +7.3 | proved |
+| Softmax unit | 75,349 | +509.6 | +59.1 | +840.7 | +18.1 | proved |
+| Output unit | 309,590 | +668.1 | +7.6 | +829.4 | +7.0 | proved |
 
 The engine's top level (reset synchronizer, six clock gates and the wiring
 between units) is proved against its RTL with the units as black boxes
@@ -347,11 +349,12 @@ placeholders. Figures in mW:
 
 Engine:
 
-- The timing margin is thin. `make synth` passes with +9.1 ps in the
-  multiply array's pass-1 reduction tree, so a small change there can fail
-  the gate. Synthesis builds the paths between registers for 85% of the
+- The timing margin is modest. `make synth` passes with +96.7 ps in an FP32
+  adder's alignment stage of the multiply array, whose layout estimate is
+  +1.6 ps. Synthesis builds the paths between registers for 85% of the
   period to reach this, while the constraints keep 2,500 ps; with the tool's
-  default settings the path report of an earlier build was −306 ps.
+  default settings the path report of an earlier build was −306 ps. The
+  output unit's hold slack after layout is thin, +7.0 ps at BC.
 - The units have not been assembled into one layout, so the paths between
   units are covered only by the port budgets of the constraints. No DRC or
   LVS deck has been run on the GDS beyond the router's own checks.
@@ -363,8 +366,7 @@ Engine:
   not free of pulses between them, which is argued from the clock-gate latch
   and the synchronizer's structure (`syn/README.rst`, Equivalence). The top
   of the `make synth` netlist itself is not proved, because synthesis
-  reshapes the ports of the kept units. `make eqcheck` has not been run again on the current synthesized
-  unit netlists; their routed netlists are proved.
+  reshapes the ports of the kept units.
 - The gate-level runs are functional only (no cell delays) and cover the
   smoke job and the reset bench. The bound checkers are left out of netlist
   runs, because their targets' internal signals are gone.
