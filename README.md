@@ -223,7 +223,7 @@ the second edge after the last R beat or B response, against a bound of three
 | Unit and top-level tests of both blocks, directed and constrained random | `make test` | all pass but the engine's `top-fatal`, on the known-issue list |
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
-| Proofs, engine and quantizer | `make formal` | 18 of 18 (10 engine, 8 quantizer), 57 s |
+| Proofs, engine and quantizer | `make formal` | 18 of 18 (10 engine, 8 quantizer), 47 s |
 | Lines and branches, engine units | `make coverage` | 99.5% of lines (2,531 of 2,544), 99.0% of branches (3,864 of 3,903) |
 | Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,156), 99.9% of branches (1,173 of 1,174) |
 | Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127 |
