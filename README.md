@@ -443,5 +443,9 @@ Quantizer:
   it only while the job has reads, bursts or records still to come, and it
   allows descriptor reads up to 8 cycles after a failing descriptor beat,
   because the specification gives no latency for the stop.
+- The pair store full is an SVA cover property in the reader's bound
+  checker, which the tests reach, but it is not one of the cover points
+  counted against a goal by `make coverage`; reads outstanding on IDs 64 and
+  65 at their limits are, from the AXI port.
 - Two deliberate test bugs, M13 and M29, survive because they are equivalent
   in the block, and are waived with their reasons rather than proved.
