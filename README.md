@@ -224,7 +224,7 @@ the second edge after the last R beat or B response, against a bound of three
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
 | Proofs, engine and quantizer | `make formal` | 18 of 18 (10 engine, 8 quantizer), 47 s |
-| Lines and branches, engine units | `make coverage` | 99.5% of lines (2,531 of 2,544), 99.0% of branches (3,864 of 3,903) |
+| Lines and branches, engine units | `make coverage` | 99.5% of lines (2,539 of 2,552), 99.0% of branches (3,890 of 3,929) |
 | Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,156), 99.9% of branches (1,173 of 1,174) |
 | Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127 |
 
@@ -444,8 +444,9 @@ Quantizer:
   allows descriptor reads up to 8 cycles after a failing descriptor beat,
   because the specification gives no latency for the stop.
 - The pair store full is an SVA cover property in the reader's bound
-  checker, which the tests reach, but it is not one of the cover points
-  counted against a goal by `make coverage`; reads outstanding on IDs 64 and
-  65 at their limits are, from the AXI port.
+  checker. The coverage data of `make coverage` record it as hit (in six
+  tests, `kvq-long-then-short` among them), but it is not one of the cover
+  points checked against a goal; reads outstanding on IDs 64 and 65 at their
+  limits are, from the AXI port.
 - Two deliberate test bugs, M13 and M29, survive because they are equivalent
   in the block, and are waived with their reasons rather than proved.
