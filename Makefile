@@ -9,6 +9,7 @@ include tools/tools.mk
 
 RTL_F := rtl/shr_attn.f
 KVQ_F := rtl/kvq/shr_kvq.f
+TOPP_F := rtl/topp/shr_topp.f
 MACROS_F := rtl/macros/macros.f
 
 UNIT_TESTS :=
@@ -17,6 +18,9 @@ TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include dv/kvq/tb/top.mk
+-include dv/topp/tb/top.mk
+-include $(sort $(wildcard dv/topp/unit/*/unit.mk))
+-include dv/topp/model.mk
 include dv/formal/formal.mk
 include dv/kvq/model.mk
 

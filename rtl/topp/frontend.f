@@ -1,0 +1,1 @@
+rtl/topp/shr_topp_frontend.sv
