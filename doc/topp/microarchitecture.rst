@@ -72,8 +72,10 @@ Side queue
 ~~~~~~~~~~
 
 The reader pushes one ``side_entry_t`` into the buffer for every burst it
-issues, in the same cycle as the AR handshake, and one end marker per job
-after its last burst. The buffer always accepts. The reader keeps two
+issues, from a flop in the first cycle that the burst's AR is valid (so
+before its handshake and its R beats), and one end marker per job after its
+last burst. The ``sweep`` of an end marker is the pass in which issue
+ended. The buffer always accepts. The reader keeps two
 credits: beats (512, taken by a burst's beats at issue and returned by
 ``buffer_reader_beat_free`` one beat at a time as beats leave the FIFO,
 delivered or dropped) and side entries (80, returned by

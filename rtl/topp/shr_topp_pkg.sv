@@ -121,10 +121,11 @@ package shr_topp_pkg;
   } topp_job_t;
 
   // SIDE-QUEUE ENTRY
-  // One per issued burst, in issue order, and one end marker per job after
-  // its last burst. sweep is the pass the burst was issued for; after a skip
-  // the buffer delivers the job's PASS_FINE sweep as PASS_SAMPLE and drops its
-  // PASS_SAMPLE sweep.
+  // One per issued burst, pushed from a flop no later than its AR handshake,
+  // in issue order, and one end marker per job after its last burst. sweep is
+  // the pass the burst was issued for, or on an end marker the pass in which
+  // issue ended; after a skip the buffer delivers the job's PASS_FINE sweep as
+  // PASS_SAMPLE and drops its PASS_SAMPLE sweep.
   typedef struct packed {
     logic end_marker;
     job_t job;
@@ -132,7 +133,7 @@ package shr_topp_pkg;
     logic [BURST_LEN_W-1:0] beats;  // 1 to 8, 0 on an end marker
     beat_t first_beat;  // beat index in the row of the burst's first beat
     logic last;  // the burst ends the row
-    lane_mask_t last_mask;  // valid lanes of the burst's last beat
+    lane_mask_t last_mask;  // valid lanes of the row's last beat, on the row's last burst
     status_t status;  // end marker: validation status of the job
   } side_entry_t;
 
