@@ -224,8 +224,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (tag of
        the job that issued the failing read, undefined for a descriptor read
        or a completion write), [11:8] ``SOURCE``: 0 descriptor, 1 logits,
-       4 completion. Any write clears the capture so that the next failure is
-       recorded
+       4 completion. Any write clears ``VALID`` so that the next failure is
+       recorded. The other fields keep their values until then
    * - 0x05C
      - ``FATAL_INFO``
      - RO

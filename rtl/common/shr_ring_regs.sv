@@ -2,7 +2,8 @@
 module shr_ring_regs
   import shr_ring_regs_pkg::*;
 #(
-    parameter logic [APB_DATA_W-1:0] ID_VALUE
+    parameter logic [APB_DATA_W-1:0] ID_VALUE,
+    parameter logic [APB_DATA_W-1:0] VERSION  = VERSION_VALUE
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -34,7 +35,7 @@ module shr_ring_regs
     offset_ring_size = 1'b0;
     unique case (apb_paddr)
       REG_ID: read_data = ID_VALUE;
-      REG_VERSION: read_data = VERSION_VALUE;
+      REG_VERSION: read_data = VERSION;
       REG_CTRL: begin
         read_data[CTRL_ENABLE] = view.ctrl_enable;
         offset_writable = 1'b1;

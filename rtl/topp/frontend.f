@@ -1,1 +1,4 @@
+rtl/topp/shr_topp_frontend_pkg.sv
+rtl/topp/shr_topp_frontend_check.sv
+rtl/topp/shr_topp_frontend_write.sv
 rtl/topp/shr_topp_frontend.sv
