@@ -460,7 +460,9 @@ k[13:7] and its fine bin k[6:0].
 
 The weight of key k = 512n + f (0 ≤ f < 512) is w(k) = floor(R[f] / 2^n),
 with R[f] = round(2^(31 − f/512)), so w(0) = 2^31. R is a constant table of
-512 entries of 32 bits.
+512 entries of 32 bits. Keys from 15,873 up have weight 0, so such a token
+adds nothing to Z or S, and it is in the nucleus only when its key is at most
+k*.
 
 Nucleus and sample
 ~~~~~~~~~~~~~~~~~~
@@ -526,12 +528,14 @@ Errors
 Validation failures are given above. Every other failure ends the job with a
 status, and the rest of the job is discarded.
 
-The beats of a job are judged in stream order: the beats of pass 1 in row
-order, then pass 2, and so on. A beat is judged only when its pass is used:
+The beats of a job are judged one at a time in stream order: the beats of
+pass 1 in row order, then pass 2, and so on, with the end-of-pass checks
+after the pass's last beat. A beat is judged only when its pass is used:
 beats of pass 4 after the one holding the sampled token, beats of the
 discarded pass-4 sweep after a skip, and every beat after a failure are never
-judged. The first of these rules to hold ends the job, with ``PASS`` the pass
-of the beat or check:
+judged. The first beat or check at which one of these rules holds ends the
+job, with the first rule that holds there and ``PASS`` the pass of the beat
+or check. The rules apply to greedy jobs too:
 
 #. A beat answered SLVERR or DECERR gives ``READ_SLVERR`` or
    ``READ_DECERR``. The beat's data is not used.

@@ -1,0 +1,3 @@
++incdir+dv/model
++incdir+dv/topp/model
+dv/topp/model/shr_topp_model_pkg.sv
