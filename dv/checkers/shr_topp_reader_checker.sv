@@ -102,12 +102,13 @@ module shr_topp_reader_checker
 
   // RESET
   // Checked from the second edge of a reset, since a reset that starts with the simulation
-  // reaches the flops only on the first edge.
-  logic reset_held;
-  always_ff @(posedge clk) reset_held <= !rst_n;
+  // reaches the flops only on the first edge. The count is a plain variable with an initial
+  // value, so that a random start state leaves it alone.
+  int reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst_n || reset_held !== 1'b1 || (!m_axi_arvalid &&
+  assert property (@(posedge clk) rst_n || reset_edges == 0 || (!m_axi_arvalid &&
       !reader_buffer_entry_valid && !reader_fe_job_ready && !reader_fe_desc_ready))
   else $error("reader handshake active in reset");
 
