@@ -10,6 +10,11 @@ class shr_read_burst;
   logic [1:0] resp[8];
 endclass
 
+// Supplies or alters the data and responses of a read burst when its address is taken.
+virtual class shr_read_source;
+  pure virtual function void fill(shr_read_burst burst);
+endclass
+
 class shr_write_burst;
   longint unsigned addr;
   int beats;
@@ -48,6 +53,7 @@ class shr_axi_memory;
   bit interleave;  // beats of different IDs interleave on R
   int aw_hold_percent;  // chance per cycle of holding awready low for a run of cycles
   shr_write_delay_t write_delays[$];  // extra B latency for writes that start in a range
+  shr_read_source source;  // null: every read is served from the memory image alone
 
   // STATE
   shr_read_burst reads[$];
@@ -75,6 +81,7 @@ class shr_axi_memory;
     interleave = 0;
     aw_hold_percent = 0;
     aw_hold_cycles = 0;
+    source = null;
   endfunction
 
   // Drops every transaction in flight, as a reset of the memory system does.
@@ -172,6 +179,7 @@ class shr_axi_memory;
       burst.data[beat] = memory.read_line(burst.addr + 64 * beat);
       burst.resp[beat] = memory.read_resp(burst.addr + 64 * beat);
     end
+    if (source != null) source.fill(burst);
     reads.push_back(burst);
   endfunction
 

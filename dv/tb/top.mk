@@ -2,7 +2,7 @@
 
 TB_BUILD := $(BUILD)/tb
 TB_F := dv/tb/tb.f
-TB_CHECKERS = $(sort $(filter-out dv/checkers/shr_kvq_%,$(wildcard dv/checkers/*.sv)))
+TB_CHECKERS = $(sort $(filter-out dv/checkers/shr_kvq_% dv/checkers/shr_topp_%,$(wildcard dv/checkers/*.sv)))
 TB_SOURCES = -f $(RTL_F) -f $(MACROS_F) $(TB_CHECKERS) -f $(TB_F)
 
 # Each test has its own fixed seed. The random-start test runs the smoke job

@@ -1,0 +1,355 @@
+Shrike-TOPP test plan
+=====================
+
+The sampler is verified at its ports. The top-level testbench drives the
+whole block through AXI4 and APB4 and compares every completion record with
+the sampler's transaction-level reference model, which was written from the
+interface specification without the RTL. The model is checked in turn by an
+independent NumPy implementation on fixed seeds (``make check-topp-model``).
+Bound checkers carry each unit's handshake and invariant assertions into
+every run, and their failures count as test failures.
+
+The testbench shares its memory model, memory image, APB driver, random
+source and interfaces with the engine's and the quantizer's. The memory
+answers reads after 300 cycles with no limit on reads outstanding, can stall
+every channel at random, returns the bursts of the two read IDs in any order
+with their beats interleaved, and is reset with the block.
+
+Every test is a make target ``topp-NAME`` with its own fixed seed, and
+``make test`` runs them all. Each ends with the line ``topp-NAME: N passed,
+M failed``, where a job passes when no check failed between its doorbell and
+its record's write response.
+
+Rows and sweeps
+---------------
+
+Each job reads a row of its own, placed alone in a 2 MB region at a random
+64-byte offset within a 512-byte block, so that every read belongs to one job
+and the first burst of a sweep has 1 to 8 beats. The ignored lanes of every
+last beat hold NaN, +inf or random bits.
+
+The memory serves each job's row sweep by sweep. An AR at the row's first
+beat begins a new sweep, and the beats of that sweep come from the model's
+row object for that sweep: the row as written, with any logits changed for
+that sweep only and any error responses placed on beats of that sweep. The
+model is given the same row object, so a changed logit or a failing beat
+means the same thing to the model and to the memory.
+
+Stimulus
+--------
+
+Jobs come from one ``randomize()`` of a job item, whose named constraint
+blocks give the kind (top-p or greedy), V, the logits profile, the scale
+class, p, the draw class and the injected fault. Tests turn blocks off or add
+inline constraints, and the standard jobs and corner cases are built by hand.
+Logits are written procedurally, because the simulator's solver is slow. The
+profiles are:
+
+- uniform over a few units around a random centre;
+- a low plateau with a few high peaks;
+- steps of 2^-12 below the maximum, so that keys repeat;
+- 50 units wide, so that many tokens have −x ≥ 32 and no key;
+- spread values with 30% to 95% of the tokens masked by −inf;
+- small integers, so that values tie exactly;
+- one value everywhere;
+- −0, +0 and subnormals of both signs at the maximum;
+- zeros, subnormals, −inf and values near the FP32 limits, whose
+  differences overflow;
+- −inf everywhere but one token.
+
+c is log2(e), log2(e) / T with T from 0.25 to 4, a value near the smallest
+normal (every key 0) or near the largest (every token below m excluded).
+Greedy jobs carry random c, p and u, in range or not.
+
+The injected faults are a validation failure of a chosen rule, SLVERR or
+DECERR on a chosen beat of a chosen sweep, a NaN or +inf in the row, a row
+of −inf only, and changed logits in one later sweep (a value above m, a NaN,
++inf, or every logit −inf). The model's outcome of every faulted job is
+checked against the fault's intent before the job runs, and a mismatch is a
+test failure marked as test setup. Descriptor read errors and completion
+write errors are placed on a chosen ring slot.
+
+Checks in every test
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - What is compared
+   * - Completion records
+     - Each record beat against the model's, bit for bit (cookie, status,
+       opcode, pass, skipped, descriptor index, token, argmax, m, nucleus
+       and the zero words), in job order, exactly once, at ``COMP_BASE + 64
+       × index``, never into a full ring, and only once every read of the
+       job has returned. On a mismatch every field is printed.
+   * - Sweeps
+     - Logits reads on ID 0, each inside its job's row. Each sweep starts
+       at beat 0 and reads on in ascending order, each beat once, in bursts
+       that end at every 512-byte boundary and at the row's end. A sweep
+       begins only once the previous one has issued its last beat. A greedy
+       job begins one sweep, a top-p job at most four, a job that failed
+       validation none. When its record is issued, a job that succeeded
+       must have read whole sweeps for the passes before its last and its
+       last pass up to the sampled token. A job that failed must have read
+       whole sweeps for passes 1 and 2 where it failed later, begun the
+       sweep of the pass it failed in and, for a read error, reached the
+       failing beat.
+   * - Job order and tags
+     - Logits reads keep job order. A job's tag is its place in ring order
+       since reset, modulo 4, and ``ERR_INFO.JOB`` is compared with it. A
+       job's first read must not come while the job four ahead of it, which
+       held the same tag, has a read outstanding.
+   * - Descriptor reads
+     - One beat on ID 1, at the next ring index, never past the last rung
+       descriptor, at most four outstanding.
+   * - AXI rules
+     - INCR bursts of 64-byte beats, 1 to 8 beats, no 512-byte crossing,
+       ``axcache`` 3 and ``axprot`` 0, at most 64 logits reads outstanding,
+       ``rlast`` and ``wlast`` on the last beat, payloads held until ready.
+       Writes are one-beat records on ID 0 inside the completion ring with
+       every strobe set, each W beat no earlier than its AW.
+   * - Reset and ready levels
+     - Valid, ready, ``pready``, ``pslverr`` and ``irq`` low in reset and in
+       the two cycles after ``rst_n`` rises. ``rready`` and ``bready`` stay
+       low until a descriptor is posted with ``ENABLE`` set, never fall
+       again before a reset, and are high whenever a read or write is
+       presented, so no R beat or B waits once the block runs.
+   * - Interrupt
+     - The pin follows the enabled causes within 8 cycles of a cause
+       clearing and 32 of one setting, and ``IRQ_STATUS`` holds ``DONE`` and
+       ``ERROR`` as the answered records predict.
+   * - Idle
+     - After every batch and at the end, ``STATUS`` reads ``ASLEEP`` with
+       ``BUSY``, ``HALTED`` and ``IN_FLIGHT`` clear, ``COMP_TAIL`` and
+       ``DESC_HEAD`` match, and no read is outstanding.
+   * - Counters
+     - In the tests that call for them, ``PERF_READ_BEATS``,
+       ``PERF_WRITE_BEATS`` and ``PERF_JOBS`` against the traffic seen, and
+       ``PERF_PASSES`` against the sum of the model's ``PASS`` over the
+       records presented on AW.
+
+The AXI checker of the engine's testbench is bound to the engine's AXI unit
+and its reorder-buffer slots, so it does not apply here. The port rules
+above are checked by the testbench's monitor instead. The testbench sees no
+unit clock, so the wake and sleep timing and the idle rule of the
+specification's Power section are left to the block's bound checkers.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - What it runs and checks
+   * - ``topp-smoke``
+     - Three short jobs, top-p and greedy, and the counters.
+   * - ``topp-standard``
+     - The standard sample job: V = 262,144, c = log2(e), p = 58,982,
+       u = 2^32 − 1, logits uniform over 12 units with the largest in the
+       last beat (so the threshold bin holds thousands of tokens and pass 4
+       reads the whole row), 300-cycle memory with no backpressure. Fails
+       when the doorbell to the record's write response exceeds 70,000
+       cycles, when valid read beats fill less than 95% of the cycles from
+       the first logits beat to the last, when bytes read fall below four
+       sweeps and the descriptor or exceed them by more than 1%, or when
+       bytes written differ from 64. Prints each figure.
+   * - ``topp-batch``
+     - 64 top-p rows of 32,768 posted together, T from 0.8 to 1.25 and p from
+       0.6 to 0.98 changing between them, u = 2^32 − 1, each row built like
+       the standard row. Fails above 9,000 cycles a job from the doorbell to
+       the last record's response, when bytes read are more than 1% off four
+       sweeps of every row and the descriptors, or when ``STATUS.IN_FLIGHT``,
+       read throughout, never reaches 4 or exceeds the jobs open.
+   * - ``topp-greedy``
+     - A greedy job of V = 262,144. Fails above 17,500 cycles from the
+       doorbell to the record's response, or when bytes read are more than
+       1% off one sweep and the descriptor.
+   * - ``topp-lengths``
+     - V of 1, 2, 15, 16, 17, 31, 32 and 33 in both kinds, sixteen one-beat
+       rows back to back (most of them skip pass 3), a row whose last byte
+       is at 2^40, and V = 262,144 in both kinds.
+   * - ``topp-all-equal``
+     - Rows of one value, V of 1, 16, 1,000 and 5,000, both kinds.
+   * - ``topp-zero-ties``
+     - Ties at the maximum of −0 and +0 in both orders, of a negative
+       subnormal and +0, of a positive subnormal and −0, a positive
+       subnormal as the largest logit (m = +0), and random rows of the
+       zero-tie profile.
+   * - ``topp-masks``
+     - Rows with most tokens masked by −inf, both kinds.
+   * - ``topp-one-finite``
+     - One finite logit among −inf, V of 1, 16, 17, 700 and 4,096, both
+       kinds (a nucleus of one token and a skip).
+   * - ``topp-scale-limits``
+     - c near the smallest normal and near the largest on three profiles,
+       and rows with logits near the FP32 limits at c = log2(e).
+   * - ``topp-p-limits``
+     - p = 1 and p = 65,536 on five profiles.
+   * - ``topp-draw-limits``
+     - u = 0 and u = 2^32 − 1 on five profiles.
+   * - ``topp-skips``
+     - A row of 262,144 whose threshold bin holds one token, the token in
+       the last beat: fails when bytes read are more than 1% off three
+       sweeps and the descriptor, and prints the beats of sweeps 3 and 4. A
+       row of 100,000 with the token in mid-row: fails if sweep 4 issues any
+       beat, and prints the bytes read against two sweeps and the sampling
+       sweep up to the token. Short rows with skips back to back, where the
+       pass-4 sweep has begun and is cut.
+   * - ``topp-interleaved``
+     - Greedy and top-p jobs alternating, V, c and p changing, two batches
+       of twelve.
+   * - ``topp-random-mix-1``, ``-2``, ``-3``
+     - About 100 random jobs in batches of one to four or six to ten, with
+       random stalls on every channel and descriptor and logits beats
+       interleaved. ``STATUS.IN_FLIGHT`` is read throughout. Mix 3 adds
+       faults of every kind, among them read errors that are never judged.
+   * - ``topp-validation``
+     - Every validation rule twice between clean jobs, two rules broken at
+       once (the earlier decides), and the edge values that pass (c at the
+       smallest and largest normal, p of 1 and 65,536). Each failing job has
+       ``PASS`` = 0, zero results, its record in job order and no read, and
+       the capture registers stay clear.
+   * - ``topp-greedy-fields``
+     - Greedy jobs with c of ±0, a subnormal, a negative value, ±inf and NaN,
+       and with p of 0, 65,537 and 131,071, which must succeed, each beside
+       a top-p job with the same field, which must fail validation.
+   * - ``topp-read-errors``
+     - SLVERR and DECERR on a random judged beat in each pass (pass 4 on a
+       beat up to the sampled token), each failing job between clean jobs,
+       with the capture registers (``VALID``, ``RESP``, ``JOB``, ``SOURCE`` =
+       1 and the failing burst's address) after each batch. Then errors that
+       are never judged: past the sampled token, and in the sweep discarded
+       after a skip, whose jobs must succeed.
+   * - ``topp-nonfinite``
+     - +inf and NaN of both signs at the first, a middle and the last valid
+       lane, both kinds, each batch closed by a clean job.
+   * - ``topp-no-finite``
+     - Rows of −inf only, V of 1, 16, 17 and 1,000, both kinds, each
+       followed by a clean job, and five random rows of −inf only.
+   * - ``topp-changed``
+     - For pass 2, 3 and 4, a logit above m, a NaN, +inf and a sweep of −inf
+       only (Z = 0 in pass 2, a fine scan short of the target in pass 3, no
+       token in pass 4), each job followed by a clean one. Fails when the
+       model's record does not end in the pass meant.
+   * - ``topp-fatal-descriptor``
+     - A descriptor read error (SLVERR, then DECERR) while an earlier job
+       runs. That job completes, then the block halts with ``CTRL``,
+       ``FATAL_INFO``, ``DESC_HEAD``, the capture registers and the
+       interrupt checked. After the restart the failing descriptor and the
+       next run once each.
+   * - ``topp-fatal-completion``
+     - A completion write error (DECERR, then SLVERR) with six more jobs
+       posted. The jobs taken before the halt have their records and the
+       rest none until the restart, with ``FATAL_INFO``, ``DESC_HEAD`` and
+       the capture registers checked.
+   * - ``topp-reset``
+     - Reset in pass 1 of a long job, in its pass 2 and with a record write
+       outstanding, the memory reset with the block. The first access after
+       each release starts in the first cycle (an ID read, or a doorbell
+       that must be ignored because the rings are off), then top-p jobs run
+       on the histogram state the reset left.
+   * - ``topp-registers``
+     - Reset values, read-only registers, reserved bits, strobes, unlisted
+       offsets, refused ring sizes and ring writes while enabled, ``pslverr``
+       in each case, writes that post nothing (``STATUS`` stays ``ASLEEP``
+       and nothing is read), and the clear of the counters.
+   * - ``topp-rings``
+     - A descriptor ring of three entries and a completion ring of four, two
+       jobs a batch for twelve batches, then eleven jobs against the
+       four-slot ring with ``COMP_HEAD`` moved one to three slots at a time.
+       While jobs wait the ring must hold exactly three unread records, with
+       ``BUSY`` set and ``IN_FLIGHT`` 0.
+   * - ``topp-random-start``
+     - The smoke jobs with every flop of the block starting from a random
+       value.
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Finding
+     - Top-level test or check
+     - Cover points
+   * - 17: histogram bins zeroed only by the scan
+     - ``topp-random-start``, ``topp-reset`` (top-p jobs first after each
+       reset), ``topp-read-errors`` (a clean job after a cut in mid pass 2
+       and mid pass 3), ``topp-lengths`` and ``topp-skips`` (one-beat rows
+       with skips back to back)
+     - ``read_error_2``, ``read_error_3``, ``skip``
+   * - 18: greedy descriptors against validation
+     - ``topp-greedy-fields``; every greedy job carries random c, p and u
+     - ``greedy_fields_out_of_range``
+   * - 19: a skipped pass 3 wasted a sweep
+     - ``topp-skips`` (bytes read on the long row, no sweep 4 on the
+       mid-row case), the sweep checks
+     - ``skip_sweep_cut``
+   * - 20: c = 0 left x undefined
+     - ``topp-validation`` (c of ±0, subnormal, infinite, NaN),
+       ``topp-scale-limits`` (logits near the FP32 limits)
+     - ``bad_scale``
+   * - 21: a cut job waited for a hold
+     - ``topp-no-finite`` and ``topp-changed``, each failing job followed
+       by a clean one
+     - ``no_finite``, ``changed_2`` to ``changed_4``
+   * - 22: m at ties of zeros
+     - ``topp-zero-ties``
+     - ``PROFILE_ZERO_TIES``
+   * - 23: outstanding reads not budgeted
+     - ``topp-standard`` read-beat figure, the 64-read limit in every test
+     -
+
+Cover points
+------------
+
+Covergroups are sampled, and each bin also has a hit counter that every test
+prints, because the simulators' own coverage figures are not portable. ``make
+topp-cover-points`` sums the counters over the suite and fails on any bin
+below its goal, which is 1 for every bin. A job's points are taken when its
+record is answered OKAY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Point
+     - Bins
+   * - ``topp_status``
+     - Each status code of the specification
+   * - ``topp_failure_pass``
+     - Read errors in pass 1 to 4, changed logits in pass 2 to 4
+   * - ``topp_profile``
+     - Each logits profile in a job that succeeds
+   * - ``topp_length``
+     - V of 1, 2 to 15, 16, a partial last beat, whole beats, above 4,096,
+       and 262,144, in jobs that succeed
+   * - ``topp_event``
+     - Descriptor reads and their errors, completion write errors of each
+       response, logits read errors of each response, the ``IRQ`` flag, a
+       skip, a skip after the pass-4 sweep began, a sampling sweep cut
+       before the row's end, job boundaries in the read stream, interleaved
+       R beats of the two IDs, four jobs in flight, a reset in mid-traffic,
+       a greedy job with c or p out of range, a row ending at 2^40
+
+Not covered
+-----------
+
+These rules of the specification have no test yet. Each needs an event timed
+to the cycle against state that the ports show only late, or a check that
+the model cannot give:
+
+- a write of ``ENABLE`` = 1 while a halt drains, and a second failure in one
+  halt (``FATAL_INFO`` keeps the first);
+- a cause set in the same cycle as its write-one-to-clear, and a new failure
+  against a write of ``ERR_INFO``;
+- a ``DESC_TAIL`` write while a descriptor fetch is under way, timed to the
+  cycle;
+- a completion slot that overlaps a row in flight, whose token the
+  specification leaves undefined, so the record cannot be compared;
+- the counters' wrap at 2^32.
