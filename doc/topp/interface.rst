@@ -77,7 +77,8 @@ AXI rules
 Every burst is INCR (``axburst`` = 1) of 64-byte beats (``axsize`` = 6) with 1
 to 8 beats, and never crosses a 512-byte boundary. ``axcache`` is 4'b0011 and
 ``axprot`` is 0. The block writes nothing but completion records: one-beat
-bursts on ID 0 with all strobes set, each W beat sent after its AW.
+bursts on ID 0 with all strobes set, each W beat sent no earlier than its
+AW.
 
 Read IDs:
 
@@ -386,8 +387,9 @@ One 64-byte beat at ``COMP_BASE + 64 × index``.
      -
      - zero
 
-``TOKEN``, ``ARGMAX``, ``MAX`` and ``NUCLEUS`` are zero when ``STATUS`` is
-nonzero.
+Bits not listed are zero. ``TOKEN``, ``ARGMAX``, ``MAX`` and ``NUCLEUS`` are
+zero when ``STATUS`` is nonzero, while ``PASS`` and ``SKIPPED`` keep their
+meaning.
 
 Status codes
 ~~~~~~~~~~~~
@@ -453,7 +455,8 @@ even and subnormal inputs and results taken as zero of their sign:
 * d = l − m, by the engine's FP32 adder rule;
 * x = d × c, by the engine's FP32 multiplier rule.
 
-A token is keyed when its logit is finite and −x < 32. A −inf logit, and a
+A token is keyed when its logit is finite, x is not positive and −x < 32
+(a positive x comes only from a logit above m, which is a change). A −inf logit, and a
 logit whose x is −inf or has −x ≥ 32, is excluded and has no key. The key of a
 keyed token is k = floor(−x × 512), from 0 to 16,383. Its coarse bin is
 k[13:7] and its fine bin k[6:0].

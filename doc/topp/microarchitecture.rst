@@ -93,7 +93,9 @@ and sets ``mask`` from the entry's ``last_mask`` on the last beat of the row.
 A beat of pass 2 waits for the max-ready event of its job, pass 3 for the
 bin-ready event and pass 4 for the sample-ready event. A beat of a cut job
 is dropped without waiting. After a skip, the job's ``PASS_FINE`` sweep is
-delivered as ``PASS_SAMPLE`` and its ``PASS_SAMPLE`` sweep is dropped.
+delivered as ``PASS_SAMPLE`` and its ``PASS_SAMPLE`` sweep is dropped. A
+delivered end marker carries its job and status, with the other fields zero
+and its data meaningless.
 
 Lanes
 ~~~~~
