@@ -1,1 +1,3 @@
+rtl/topp/shr_topp_select_mul.sv
+rtl/topp/shr_topp_select_prefix.sv
 rtl/topp/shr_topp_select.sv
