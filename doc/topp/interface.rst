@@ -636,7 +636,7 @@ from the second edge after the register write that posts a descriptor or sets
 beat or B response they stop. Writes that post nothing do not wake the block.
 No flop outside the front end is enabled while the block is idle, and every
 SRAM and register-file enable is low. A histogram register file is enabled
-only on a cycle that updates, scans or clears it, and never in pass 1 or
-pass 4. The lanes' operand registers load only with a valid beat of a pass
+only on a cycle that updates or scans it, and never in pass 1 or pass 4. A
+level's clear touches only the valid bits in flops. The lanes' operand registers load only with a valid beat of a pass
 that uses them: the compare path in pass 1, the subtract and multiply path in
 passes 2 to 4.

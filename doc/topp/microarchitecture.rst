@@ -119,7 +119,8 @@ token, pulses the skip to the reader and buffer and sends the nucleus to the
 selector at once. After the last beat of pass 3 it runs the fine scan and
 sends the nucleus. It stamps the end marker and forwards it to the selector
 (``hist_select_end``), always after every beat of the job that the lanes sent
-to the selector.
+to the selector. End markers wait while the histogram finishes a level, so a
+job's nucleus or cut reaches the selector before its end marker.
 
 Selector
 ~~~~~~~~

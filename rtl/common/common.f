@@ -20,3 +20,4 @@ rtl/common/shr_err_capture.sv
 rtl/common/shr_clock_enable.sv
 rtl/common/shr_halt_control.sv
 rtl/common/shr_job_pointers.sv
+rtl/common/shr_ram_1r1w.sv
