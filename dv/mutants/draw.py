@@ -32,6 +32,16 @@ BLOCKS = {
         "files": "rtl/kvq/shr_kvq.f",
         "top": "shr_kvq",
     },
+    "topp": {
+        "units": ["frontend", "reader", "buffer", "lanes", "hist", "select"],
+        # The lanes' files are shr_topp_lanes*.sv and shr_topp_lane.sv.
+        "glob": lambda unit: sorted((ROOT / "rtl" / "topp").glob(f"shr_topp_{unit.rstrip('s')}*.sv")),
+        "table": "topp_mutants.csv",
+        "test": lambda unit: f"test-topp-{unit}" if unit in ("buffer", "hist") else "topp-mutant-check",
+        "seed": "shrike-topp mutant draw",
+        "files": "rtl/topp/shr_topp.f",
+        "top": "shr_topp",
+    },
 }
 CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|last|error|full|empty|count|pointer|head|tail|"
