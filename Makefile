@@ -38,6 +38,9 @@ lint:
 	verilator --lint-only -Wall -f $(KVQ_F) -f $(MACROS_F) --top-module shr_kvq lint/verilator.vlt \
 	  lint/kvq.vlt
 	slang -f $(KVQ_F) -f $(MACROS_F) --top shr_kvq
+	verilator --lint-only -Wall -f $(TOPP_F) -f $(MACROS_F) --top-module shr_topp lint/verilator.vlt \
+	  lint/topp.vlt
+	slang -f $(TOPP_F) -f $(MACROS_F) --top shr_topp
 	@status=0; for file in $(SV_SOURCES); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
 	done; exit $$status
@@ -63,14 +66,18 @@ $(BUILD)/model/%.log: model/%.m
 
 # MUTANTS
 # Each block has its own table. The quantizer's rows other than the
-# quantizer unit's run a short list of top-level tests that stops at the first
+# quantizer unit's, and the sampler's rows other than its buffer's and
+# histogram's, run a short list of top-level tests that stops at the first
 # failure.
 UNITS ?=
 KVQ_MUTANT_TESTS := smoke random-mix-1 read-errors table-errors write-errors validation \
   fatal-descriptor fatal-completion address-fault registers reset power back-to-back \
   long-then-short table-error-reuse write-error-halves late-page-error
-.PHONY: mutants mutants-attn mutants-kvq kvq-mutant-check
-mutants: mutants-attn mutants-kvq
+TOPP_MUTANT_TESTS := smoke random-mix-1 read-errors nonfinite no-finite changed validation \
+  greedy-fields skips lengths zero-ties fatal-descriptor fatal-completion reset registers \
+  interleaved rings
+.PHONY: mutants mutants-attn mutants-kvq mutants-topp kvq-mutant-check topp-mutant-check
+mutants: mutants-attn mutants-kvq mutants-topp
 
 mutants-attn:
 	python3 dv/mutants/run.py --block attn $(if $(UNITS),--units $(UNITS))
@@ -80,3 +87,9 @@ mutants-kvq:
 
 kvq-mutant-check:
 	@for test in $(KVQ_MUTANT_TESTS); do $(MAKE) --no-print-directory kvq-$$test || exit 1; done
+
+mutants-topp:
+	python3 dv/mutants/run.py --block topp $(if $(UNITS),--units $(UNITS))
+
+topp-mutant-check:
+	@for test in $(TOPP_MUTANT_TESTS); do $(MAKE) --no-print-directory topp-$$test || exit 1; done
