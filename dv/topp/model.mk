@@ -31,3 +31,15 @@ check-topp-model-verilator: check-topp-model
 	@grep "topp-model-dump: [0-9]* cases, 0 failed" $(TOPP_MODEL_BUILD)/verilator/model_dump.log \
 	  || { tail -20 $(TOPP_MODEL_BUILD)/verilator/model_dump.log; exit 1; }
 	cmp $(TOPP_MODEL_BUILD)/model_cases.txt $(TOPP_MODEL_BUILD)/verilator/model_cases.txt
+
+# The committed weight table must be exactly what its generator writes.
+UNIT_TESTS += test-topp-weight-table
+.PHONY: test-topp-weight-table
+test-topp-weight-table:
+	@mkdir -p $(TOPP_MODEL_BUILD)
+	python3 rtl/common/gen_tables.py --weight-output $(TOPP_MODEL_BUILD)/shr_topp_weight_pkg.sv
+	@if diff -u rtl/topp/shr_topp_weight_pkg.sv $(TOPP_MODEL_BUILD)/shr_topp_weight_pkg.sv; then \
+	  echo "test-topp-weight-table: 1 passed, 0 failed"; \
+	else \
+	  echo "test-topp-weight-table: 0 passed, 1 failed"; exit 1; \
+	fi
