@@ -145,8 +145,9 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x008
      - ``CTRL``
      - RW
-     - [0] ``ENABLE``: fetch and dispatch descriptors. Cleared by the block on
-       a fatal halt. [1] ``CLEAR_COUNTERS``: write 1 to zero the performance
+     - [0] ``ENABLE``: fetch descriptors. Descriptors already fetched are
+       still taken and run while it is clear. Cleared by the block on a fatal
+       halt. [1] ``CLEAR_COUNTERS``: write 1 to zero the performance
        counters, reads 0
    * - 0x00C
      - ``STATUS``
