@@ -246,12 +246,117 @@ Tests
        posted. The jobs taken before the halt have their records and the
        rest none until the restart, with ``FATAL_INFO``, ``DESC_HEAD`` and
        the capture registers checked.
+   * - ``topp-read-error-beats``
+     - SLVERR and DECERR on the first and the last judged beat of each pass
+       (for pass 4 a row whose token is in its last beat), on the first and
+       last beat of greedy rows, on beats of passes 2 to 4 that wait behind
+       m or a scan (the log prints how many cycles after the previous
+       sweep's last beat each one arrived), on rows of 2 to 64 logits whose
+       sweeps are all issued before pass 1 ends, past the sampled token and
+       in the sweep discarded after a skip. Each failing job is followed at
+       once by a clean top-p job and a clean greedy job. After each batch
+       the capture registers must hold the first failing response that the
+       ports carried, or nothing.
+   * - ``topp-nonfinite-next``
+     - +inf and NaNs of both signs at the first, a middle and the last valid
+       lane, and rows of −inf only (V of 1, 16, 17 and 900), both kinds, each
+       followed in the same batch by a clean top-p job and a clean greedy
+       job. Then a NaN and a read error in one pass 1, in both orders and on
+       one beat, and a −inf row whose last beat fails: the first rule that
+       holds in stream order decides.
+   * - ``topp-changed-cases``
+     - Through per-sweep overrides: a value above m in pass 2, 3 and 4 at
+       the first and the last judged lane, NaN and +inf in each later pass,
+       a value above m after the token in the token's beat, Z = 0, the
+       tokens of bin b1 lowered in sweep 3 just far enough to leave the bin
+       (the fine scan misses its target), and every nucleus token lowered in
+       the sampling sweep, also after a skip (no token in pass 4). Each must
+       end ``CHANGED`` in its pass and be followed by clean jobs. Changes
+       past the token's beat and in the sweep discarded after a skip must
+       leave the record clean.
+   * - ``topp-fault-mix-1``, ``-2``, ``-3``
+     - 70 jobs each in batches of one to eight, with every case of the
+       three tests above and validation failures drawn at random, a quarter
+       clean, greedy where the case allows, random stalls on every channel
+       and the two read IDs reordered and interleaved. The model predicts
+       every record, and the capture registers are checked after each batch
+       as above.
+   * - ``topp-fatal-windows``
+     - A descriptor read error on the first and on the last of the
+       outstanding descriptor reads, with no job running and with four
+       running, and on the fourth of eight posted with no later read yet
+       issued. The log prints the reads ahead of and behind the failing one,
+       and the test fails if it was not the first or the last as meant. Jobs
+       ahead of it complete, none behind it reads, the halt is checked as in
+       ``topp-fatal-descriptor``, and after the restart every job completes
+       once. Then a completion write error on the only job in flight.
+   * - ``topp-halt-races``
+     - ``ENABLE`` written once the failing descriptor beat has arrived and
+       while a long job still runs: ``CTRL.ENABLE`` must read 1 and
+       ``STATUS.HALTED`` 0, no descriptor read may follow, and the halt
+       clears the bit. A completion write error during the drain of a
+       descriptor read error, and two completion write errors in one halt:
+       ``FATAL_INFO`` and the capture registers keep the first failure, the
+       failed record raises neither ``DONE`` nor ``ERROR``, and the jobs
+       before ``DESC_HEAD`` are exactly those with records.
+   * - ``topp-clear-races``
+     - A write-one-to-clear of ``DONE`` and of ``ERROR`` whose access
+       completes at every cycle from 4 before to 10 after the record's B,
+       and a write of ``ERR_INFO`` at every cycle from 4 before to 10 after
+       a failing R beat, with the capture registers clear or holding an
+       older failure. A write that completes at or before the response's
+       edge must leave the new cause or failure set, a write never leaves an
+       older failure in place, the outcome changes once from set to clear as
+       the write moves later, and a cause cleared at any offset must have
+       shown on ``irq`` first. The log prints the last offset that left it
+       set.
+   * - ``topp-doorbell-races``
+     - A ring of eight descriptors, one job posted a round for 64 rounds,
+       with ``DESC_TAIL`` written a few cycles after a descriptor read is
+       accepted, while one is presented and held by ``arready``, around the
+       return of the last one, and back to back. Every descriptor must be
+       read once in ring order and never past the tail, and run once. Fails
+       unless at least 16 tail writes land while a descriptor read is
+       presented or outstanding.
+   * - ``topp-record-overlap``
+     - Rows of 9,600 to 24,000 logits placed over the completion slots of
+       the four jobs ahead, so that their records land in the row while its
+       later sweeps are issued, top-p and greedy, with records that end the
+       job at once or only change its keys. The memory keeps the values each
+       sweep was served, and the model's record is taken from them, so the
+       job's record is still compared bit for bit. Fails unless at least six
+       of the eight rows were served changed values.
    * - ``topp-reset``
      - Reset in pass 1 of a long job, in its pass 2 and with a record write
        outstanding, the memory reset with the block. The first access after
        each release starts in the first cycle (an ID read, or a doorbell
        that must be ignored because the rings are off), then top-p jobs run
        on the histogram state the reset left.
+   * - ``topp-reset-passes``
+     - Reset of a 16,384-logit top-p job, with a job queued behind, in the
+       middle of each pass, two cycles after the first beat of passes 2, 3
+       and 4 (held for m, the coarse scan and the fine scan), 60 cycles into
+       the coarse and the fine scan, in the middle of a greedy job's pass
+       and just after the next job's first beats arrive. The points are
+       found from the R beats and the sweep count at the ports.
+   * - ``topp-reset-writes``
+     - Reset with a record's B held back, with its W held after its AW, with
+       its AW presented and not accepted, with four descriptor reads and
+       nothing else outstanding, at 700 cycles of latency once 504 or more
+       logits beats are in flight (the landing space fully reserved), at 16
+       cycles of latency 120 cycles into the fine scan while sweep 4 lands,
+       and during a halt drain with ``ERROR``, ``DONE`` and a capture held.
+       Then an APB write started while ``rst_n`` is low, which must be held
+       and take effect once the block is out of reset.
+
+       In both reset tests and ``topp-reset`` the first access after each
+       release starts in the first cycle out of reset and is one of an ID
+       read, a ring base written and read back, ``STATUS``, ``IRQ_STATUS``
+       with the capture and fatal registers, and a doorbell that must be
+       ignored. Then a top-p job of 2,000 to 6,000 logits runs first on the
+       histogram state the reset left, with a greedy and a short top-p job,
+       all against the model. The monitor checks the valid and ready
+       outputs on every edge of each reset and the two cycles after it.
    * - ``topp-registers``
      - Reset values, read-only registers, reserved bits, strobes, unlisted
        offsets, refused ring sizes and ring writes while enabled, ``pslverr``
@@ -340,16 +445,23 @@ record is answered OKAY.
 Not covered
 -----------
 
-These rules of the specification have no test yet. Each needs an event timed
-to the cycle against state that the ports show only late, or a check that
-the model cannot give:
+These rules of the specification have no test, or a test that reaches
+them only in part:
 
-- a write of ``ENABLE`` = 1 while a halt drains, and a second failure in one
-  halt (``FATAL_INFO`` keeps the first);
-- a cause set in the same cycle as its write-one-to-clear, and a new failure
-  against a write of ``ERR_INFO``;
-- a ``DESC_TAIL`` write while a descriptor fetch is under way, timed to the
-  cycle;
-- a completion slot that overlaps a row in flight, whose token the
-  specification leaves undefined, so the record cannot be compared;
-- the counters' wrap at 2^32.
+- The counters' wrap at 2^32.
+- A write of ``ERR_INFO`` in the very cycle a failure is captured. The
+  capture is taken some cycles after the failing R beat, and no port shows
+  that cycle. A design in which the write won in that cycle would look at
+  the ports like one that captures a cycle later, so ``topp-clear-races``
+  checks the writes at and before the beat and the single change of
+  outcome, not the capture's own cycle. The interrupt causes do not have
+  this gap, because a cause cleared at any offset must first show on
+  ``irq``.
+- The cycle from which a new ``DESC_TAIL`` is used. The specification
+  gives no latency from the tail to the descriptor read, so
+  ``topp-doorbell-races`` checks order, reads past the tail and
+  exactly-once, not the cycle.
+- A landing FIFO holding 512 beats. Beats land at most one a cycle, and the
+  longest hold is about 140 cycles, so the buffer cannot fill from the
+  ports. ``topp-reset-writes`` resets with the landing space fully reserved
+  by reads in flight and with beats landing behind the fine scan instead.

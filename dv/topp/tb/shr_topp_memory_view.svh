@@ -9,6 +9,8 @@ class shr_topp_row_slot;
   int sweeps;  // ARs seen at the row's first beat
   bit changed[int][int];  // beats with changed logits, by sweep
   bit failing[int][int];  // beats with an error response, by sweep
+  bit keep_served;  // record logits served from memory that differ from the row as overrides
+  int served_changes;
 endclass
 
 class shr_topp_memory_view extends shr_read_source;
@@ -70,6 +72,19 @@ class shr_topp_memory_view extends shr_read_source;
       end
       if (slot.failing.exists(sweep) && slot.failing[sweep].exists(index)) begin
         burst.resp[beat] = slot.row.resp(sweep, index);
+      end
+
+      // a row that other writes land in is modelled as the sweep saw it
+      if (slot.keep_served) begin
+        for (int lane = 0; lane < 16; lane++) begin
+          int unsigned position;
+          position = 16 * index + lane;
+          if (position < slot.length &&
+              burst.data[beat][32*lane+:32] !== slot.row.logit(sweep, position)) begin
+            slot.row.override(sweep, position, burst.data[beat][32*lane+:32]);
+            slot.served_changes++;
+          end
+        end
       end
     end
   endfunction

@@ -50,6 +50,17 @@ class shr_topp_tests;
       "fatal-descriptor": fatal_descriptor();
       "fatal-completion": fatal_completion();
       "reset": reset_traffic();
+      "read-error-beats": read_error_beats();
+      "nonfinite-next": nonfinite_next();
+      "changed-cases": changed_cases();
+      "fault-mix-1", "fault-mix-2", "fault-mix-3": fault_mix();
+      "fatal-windows": fatal_windows();
+      "halt-races": halt_races();
+      "clear-races": clear_races();
+      "doorbell-races": doorbell_races();
+      "record-overlap": record_overlap();
+      "reset-passes": reset_passes();
+      "reset-writes": reset_writes();
       "registers": registers();
       "rings": rings();
       default: scoreboard.error($sformatf("no test named %s", name));
@@ -619,5 +630,6 @@ class shr_topp_tests;
 
   `include "shr_topp_tests_errors.svh"
   `include "shr_topp_tests_system.svh"
+  `include "shr_topp_tests_reset.svh"
 
 endclass

@@ -37,7 +37,20 @@ TOPP_TEST_SEEDS := \
   reset:226 \
   registers:227 \
   rings:229 \
-  random-start:228
+  random-start:228 \
+  read-error-beats:240 \
+  nonfinite-next:241 \
+  changed-cases:242 \
+  fault-mix-1:243 \
+  fault-mix-2:244 \
+  fault-mix-3:245 \
+  fatal-windows:246 \
+  halt-races:247 \
+  clear-races:248 \
+  doorbell-races:249 \
+  record-overlap:250 \
+  reset-passes:251 \
+  reset-writes:252
 
 topp_test_name = $(word 1,$(subst :, ,$(1)))
 
