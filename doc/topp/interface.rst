@@ -254,7 +254,9 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
 ``DESC_BASE_*``, ``DESC_SIZE``, ``COMP_BASE_*`` and ``COMP_SIZE`` can be
 written only while ``ENABLE`` is 0 and ``BUSY`` is 0. Other writes to them
 are ignored and answer ``pslverr``. The counters wrap at 2^32, and a clear
-wins over a count in the same cycle.
+wins over a count in the same cycle. ``PERF_READ_BEATS`` counts an R beat in
+the cycle after its handshake, so a beat accepted in the cycle of a clear is
+counted after it.
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. A cause set in the same cycle
 as a write-one-to-clear of that bit stays set.

@@ -4,7 +4,9 @@ Shrike-TOPP microarchitecture
 The sampler has six units on one clock. The front end runs on the free clock,
 and the other five each run on their own gated clock. The types that cross a
 unit boundary are in ``shr_topp_pkg``, and every signal that leaves a unit
-leaves a flop.
+leaves a flop, except the unit clock enables, which the front end's common
+clock-enable cell holds high during reset through a gate so that every unit's
+flops see the reset edges.
 
 .. code-block:: text
 
