@@ -733,3 +733,326 @@ Not covered
   cycle of its last beat, the top-level tests ``lookahead-close`` (seed 127)
   and ``table-error-reuse`` (seed 133) still passed. Only the proof covers
   that case.
+
+Sampler
+-------
+
+The sampler's proofs run in ``make formal`` after the engine's and the
+quantizer's, and alone in ``make formal-topp`` and ``make
+formal-topp-faults``. They cover job order through the front end, the
+reader's bursts, credits, end markers and cuts, the stream buffer's delivery
+order, drops and holds, and the bins of one histogram lane. Every design runs
+at its shipped size. No parameter was added to the sampler's RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 22 22 12
+
+   * - Proof
+     - Design
+     - Size
+     - Engine and mode
+     - Run time
+   * - ``topp_frontend_jobs``
+     - ``shr_topp_frontend``, whole
+     - shipped size (4 job tags, 4 records open)
+     - smtbmc with yices, k-induction of depth 12
+     - 21 s
+   * - ``topp_reader``
+     - ``shr_topp_reader``, whole
+     - shipped size (512 landing beats, 80 side entries, 64 reads)
+     - smtbmc with bitwuzla, k-induction of depth 10
+     - 77 s
+   * - ``topp_buffer``
+     - ``shr_topp_buffer`` without its data path
+     - shipped size (512 beats, 80 side entries), rows of up to 32 beats
+     - smtbmc with bitwuzla, bounded to 14 cycles
+     - 85 s
+   * - ``topp_buffer_cover``
+     - as ``topp_buffer``
+     - as ``topp_buffer``
+     - smtbmc with yices, cover to 16 cycles
+     - 44 s
+   * - ``topp_hist_lane``
+     - ``shr_topp_hist_lane``
+     - shipped size (128 bins, 46-bit sums), one bin watched
+     - smtbmc with bitwuzla, k-induction of depth 8
+     - 42 s
+
+Run times are wall-clock seconds of one ``make formal-topp`` with the five
+proofs sharing four cores, at a load average of about 29 on 8 cores, so they
+are upper figures. That run took 86 seconds in all. Each property is written
+in its harness as a clocked assertion of one expression, which the proof tool
+reads and a simulator runs as it stands. The immediate assertions beside them
+are induction aids, proved with the rest.
+
+Job table
+~~~~~~~~~
+
+``topp_frontend_jobs`` binds a property module into the whole front end,
+whose ports are free, APB and descriptor beats included. The selector is
+assumed to report each dispatched job once, in dispatch order, jobs that
+failed validation included, and a B response to come only for a record beat
+already sent. The tag model is ``shr_jobs_formal_model`` with tags freed at
+the record's issue, as for the quantizer. The proof shows that:
+
+* a tag is taken only when free, so only after its previous record was
+  issued, and never more than four jobs are between take and record issue;
+* jobs are dispatched in take order, each once;
+* records are issued in take order, each once, and only for a job whose
+  result has arrived;
+* the record on W is the last one issued and carries its own job's
+  descriptor index;
+* each B answers the oldest record sent, and the write tracker returns that
+  record's tag.
+
+For the induction the take, dispatch, record and answer pointers, the job
+counts, the done flags and the tags held in the write tracker are tied to the
+model.
+
+Stream reader
+~~~~~~~~~~~~~
+
+``topp_reader`` holds the whole reader. Its ports are free except for these
+rules of the units around it:
+
+* a job or descriptor request is held until taken, tags come in turn and a
+  tag comes back only after the end marker of its previous job;
+* a job that passed validation has a 64-byte-aligned row of 1 to 262,144
+  logits that ends at or below 2^40, and a failed job may carry any fields;
+* the buffer returns only credits that were taken;
+* a cut or skip names a tag that was dispatched, at any time but the cycle
+  of its dispatch, so also while the job waits and for a greedy job.
+
+The harness keeps each open job under its tag and follows the entries pushed
+for the oldest one. Credits are counted from the side-queue pushes, which
+come no later than the AR handshake. The proof shows that:
+
+* every logits AR has at most 8 beats and stays within one 512-byte line;
+* the landing beats, side entries and logits reads taken never pass 512, 80
+  and 64;
+* a burst's entry is pushed exactly in the first cycle of its logits AR, with
+  its length, and an end marker with no AR valid;
+* every entry belongs to the oldest open job, and a job that failed
+  validation issues no burst;
+* bursts sweep the passes in order, each sweep from beat 0 with no gap, and
+  each burst has the address, length, last flag and mask that its row gives;
+* each job gets one end marker with its status, after its last sweep unless
+  it was cut or skipped;
+* from the second cycle after a cut no burst of the job is pushed, so only the
+  burst chosen in the cycle of the cut still issues, and the same holds for
+  sample bursts after a skip.
+
+For the induction the waiting and active jobs, the next burst's registers,
+the credit counts and room flags, the AR and entry registers and the cut and
+skip flags are tied to the model. No run within the depth reaches a credit
+limit, since 512 beats take 64 bursts, so the limits rest on the induction.
+The skip fault needs 9 steps, which sets the depth.
+
+Stream buffer
+~~~~~~~~~~~~~
+
+``topp_buffer`` holds the buffer without its data path. The harness watches
+only the tags of delivered beats, leaves the descriptor, error, credit and
+idle outputs open, returns zero data and cuts the response flag read from the
+store to a free value, so the banks and the response flops fall out of the
+proof. The harness plays the reader, the memory and the units that release
+holds:
+
+* the entries of one job at a time are pushed after its dispatch: bursts of
+  1 to 8 beats that sweep the passes in order from beat 0 over a row of up to
+  32 beats, then one end marker;
+* logits beats return in push order, each burst's after its push with
+  ``rlast`` on its last, with descriptor beats between them;
+* holds are released per job in pass order, with either the bin-ready event
+  or a skip between the coarse and sample releases;
+* cuts, skips and releases name a dispatched tag, never in the cycle of its
+  dispatch, and a tag is dispatched again only after its previous end marker
+  was delivered.
+
+A shadow queue holds every entry pushed and not yet delivered or passed
+over. The proof shows, for every run of up to 14 cycles from reset, that:
+
+* each delivered item is the oldest one in the shadow that is not passed
+  over, so beats leave in push order, each once, with their entry's job,
+  pass, beat index, first and last flags and mask, and an end marker leaves
+  with its job and status after every burst pushed ahead of it;
+* only a burst of a cut job or of a skipped job's sample sweep is passed
+  over, whole or after some of its beats, and a skipped job's fine sweep
+  leaves as the sample pass;
+* no beat of a job leaves after the cycle in which its cut reached the
+  buffer;
+* no beat of pass 2, 3 or 4 leaves before its job's release for that pass.
+
+The cover run ``topp_buffer_cover`` shows what the bound reaches: an end
+marker after a cut at step 6, beats of two jobs, a burst passed over after
+some of its beats and a fine sweep delivered as the sample pass at step 10,
+and a sample sweep delivered after the three before it at step 11.
+
+The check is bounded because the buffer's FIFO and side queue take their
+sizes from the package, and at 80 entries an induction would need the whole
+side queue tied to the model. A run to 16 cycles took 385 seconds at a load
+average of about 20.
+
+Histogram lane
+~~~~~~~~~~~~~~
+
+``topp_hist_lane`` holds one lane with its register file model, whose
+contents start free since the file is not reset. The histogram is assumed to
+start a level only once the updates of the level before have left s2 and s3,
+and to read for the scan only with no update in s1 to s3 and no level
+starting. The model's undefined read of a word written on the same edge is
+taken as a free value. One bin, chosen freely and held from reset, has a
+shadow to which every update is added once as it enters s1, with no
+forwarding, and which a level start empties. The proof shows that:
+
+* the word written for every update of the watched bin holds every update of
+  the level up to and including it, each once, whether it was forwarded from
+  s3, from s4 or read from the register file;
+* a scan read of the watched bin returns its shadow, which is zero before its
+  first update of the level, whatever the register file held;
+* the lane total is the sum of the level's weights from the cycle after the
+  last update.
+
+Because the watched bin is any bin, this holds for all 128. For the induction
+the last word written, the file's word and valid bit, the s2 read, the
+forward selects and the total's pending carry are tied to the shadow.
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Proof
+     - Checker
+     - Assertions
+   * - ``topp_frontend_jobs``
+     - ``shr_topp_frontend_checker``
+     - ``tag_free_at_take``, ``tag_held_at_issue``, ``tags_counted``,
+       ``record_after_done``, ``job_table_bound``, and the job-order checks of
+       dispatch, results, records and B responses against the take order
+   * - ``topp_reader``
+     - ``shr_topp_reader_checker``
+     - ``a_ar_line``, ``a_beats_within_fifo``, ``a_entries_within_queue``,
+       ``a_reads_within_limit``, ``a_entry_on_ar``, ``a_ar_has_entry``,
+       ``a_entry_beats``, ``a_marker_alone``, ``a_entry_oldest_job``,
+       ``a_failed_job_no_reads``, ``a_sweep_order``, ``a_burst_geometry``,
+       ``a_burst_mask``, ``a_marker_status``, ``a_marker_after_sweeps``,
+       ``a_cut_stops_issue``, ``a_skip_stops_sample``
+   * - ``topp_buffer``
+     - ``shr_topp_buffer_checker``
+     - ``a_delivery``, ``a_delivered_marker``, ``a_delivered_beat``,
+       ``a_no_beat_after_cut``, ``a_no_held_beat``
+   * - ``topp_hist_lane``
+     - ``shr_topp_hist_lane_checker``
+     - ``write_matches_shadow``, ``scan_read_matches_shadow``,
+       ``total_matches_shadow``, with the environment's rules as
+       ``level_starts_empty`` and ``no_update_during_scan``
+
+The checkers' forms are weaker than the proofs' in three places. The reader
+checker counts landing beats and reads from the AR handshake rather than the
+push, and lets one burst follow the reader's own cut flag rather than the cut
+pulse. The buffer checker compares each delivery with the buffer's own take
+decision rather than with the push order. In those three points the
+stronger forms are checked by the proofs only.
+
+Deliberate test faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+These faults are applied by ``make formal-faults`` (or ``make
+formal-topp-faults``) to a copy of the RTL, as for the engine. They are
+deliberate test faults, never applied to the design. A failing assertion
+marked as an aid is an induction aid that fails in the same run before the
+property does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Proof
+     - Fault
+     - Failing assertion
+   * - ``topp_frontend_jobs``
+     - The take allows a fifth job, into the tag of the oldest one
+     - Tag taken while not free, step 8
+   * - ``topp_frontend_jobs``
+     - A record is issued before the selector has reported its job
+     - Record of a job with no result, step 5
+   * - ``topp_reader``
+     - The first burst of a row that starts inside a 512-byte line runs eight
+       beats across the line
+     - The active job's first burst against its row (aid), step 4
+   * - ``topp_reader``
+     - A cut does not stop issue
+     - ``a_cut_stops_bursts``, step 6
+   * - ``topp_reader``
+     - A skip does not stop the sample sweep
+     - ``a_skip_stops_sample``, step 9
+   * - ``topp_reader``
+     - A burst takes no landing beats
+     - Free beats against the beats taken (aid), step 5
+   * - ``topp_reader``
+     - A job that failed validation issues its sweeps
+     - The failed active job not at its end marker (aid), step 4
+   * - ``topp_buffer``
+     - A beat read in the cycle its job's cut arrives still leaves
+     - ``a_delivery_in_order`` and ``a_no_beat_after_cut``, step 8
+   * - ``topp_buffer``
+     - Coarse beats leave without waiting for the max-ready release
+     - ``a_hold_released``, step 9
+   * - ``topp_buffer``
+     - An end marker leaves ahead of bursts pushed before it
+     - ``a_delivery_in_order``, step 7
+   * - ``topp_buffer``
+     - Every beat of a burst carries the burst's first beat index
+     - ``a_delivery_in_order``, step 9
+   * - ``topp_hist_lane``
+     - Back-to-back updates of one bin are not forwarded from s3
+     - ``a_write_once``, step 5
+   * - ``topp_hist_lane``
+     - An update one cycle behind another of its bin reads the register file
+       in the cycle of that write
+     - The s4 forward select (aid), step 4
+   * - ``topp_hist_lane``
+     - A bin whose valid bit is clear reads the register file's stale weight
+     - ``a_scan_read_shadow``, step 3
+   * - ``topp_hist_lane``
+     - The first update of a level adds onto its bin's sum from the level
+       before
+     - The s2 valid bit (aid), step 5
+   * - ``topp_hist_lane``
+     - The first update of a level is left out of the lane total
+     - The total and its carry (aid), step 2
+
+Bounded runs of the same harnesses with the aids switched off show the
+properties themselves failing for five of the six faults caught by an aid:
+``a_line_kept`` and ``a_burst_shape`` at step 6 for the line fault,
+``a_entry_of_oldest`` at step 6 for the failed job, ``a_write_once`` at step
+6 for the s4 forward and at step 7 for the level start, and
+``a_total_shadow`` at step 4 for the total. The fault that takes no landing beats passed such a
+run to 10 cycles, because no run that short fills the FIFO. Only the
+induction catches it.
+
+Not covered
+~~~~~~~~~~~
+
+* No proof shows progress: that a burst issues, a beat or marker is
+  delivered, a hold is released or a record is written.
+* The buffer is proved to a bound of 14 cycles, with rows of up to 32 beats
+  and at most 8 entries outstanding. A full FIFO or side queue is not
+  reached. The beat data, response flags, descriptor routing, error events
+  and credit returns are left out and checked by the buffer's checker in
+  simulation only.
+* The reader's descriptor reads are checked only for their ID and length.
+  Their order and addresses and the idle flag are checked in simulation only.
+* Only one histogram lane is proved. The scan, the sums across lanes, the
+  target, the judging of passes 2 and 3 and the two rules that the lane proof
+  assumes are checked in simulation only.
+* The front end's validation, the record fields other than the descriptor
+  index, the interrupt and the halts are free in the job-table proof and are
+  not checked by it.
+* The units are proved apart. The buffer proof assumes the entries that the
+  reader proof shows it pushes, and the hold order that the lanes, histogram
+  and selector keep, which no proof shows.
