@@ -307,23 +307,23 @@ interrupt, with every unit clock stopped). The job average weights the windows
 by the job's measured cycles: 66,268 in pass 1, 34,199 in pass 2, and the
 other 1,863 at idle power. The figures leave out the clock tree, all wires,
 the top level's 181 cells (the six unit clock gates among them) and glitches.
-The run takes about 80 minutes, most of it in the multiply array's reports.
+The run takes about 90 minutes, most of it in the multiply array's reports.
 Figures in mW:
 
 | Unit | Pass 1 | Pass 2 | Idle | Job average |
 |---|---|---|---|---|
-| Multiply array | 85.22 | 85.28 | 0.862 | 83.70 |
-| Output unit | 18.85 | 35.05 | 0.516 | 23.93 |
-| AXI engine | 11.49 | 11.44 | 0.617 | 11.27 |
-| Softmax unit | 5.78 | 7.37 | 0.128 | 6.21 |
+| Multiply array | 86.12 | 86.36 | 0.868 | 84.65 |
+| Output unit | 18.97 | 34.65 | 0.523 | 23.87 |
+| AXI engine | 11.48 | 11.39 | 0.619 | 11.25 |
+| Softmax unit | 5.78 | 7.38 | 0.129 | 6.21 |
 | Top-k selector | 5.25 | 5.27 | 0.320 | 5.17 |
 | Page walker | 5.17 | 5.10 | 0.107 | 5.05 |
-| Front end | 1.39 | 1.40 | 1.39 | 1.39 |
-| Engine, sum of units | 133.14 | 150.90 | 3.94 | 136.73 |
+| Front end | 1.39 | 1.40 | 1.391 | 1.39 |
+| Engine, sum of units | 134.16 | 151.55 | 3.96 | 137.60 |
 
-These engine figures are of the `make synth` netlist before the FP32 adder's
-alignment stage was rebalanced and the front end's halt and job-pointer logic
-moved into the common cells; `make power` has not been run again since.
+These engine figures are of the current `make synth` netlist (976,600 cells,
++96.7 ps), after the FP32 adder's alignment stage was rebalanced and the
+front end's halt and job-pointer logic moved into the common cells.
 
 `make power-kvq` does the same for the quantizer on the `make synth-kvq`
 netlist, from two windows of the standard quantize job (1,000 cycles in the
@@ -372,9 +372,7 @@ Engine:
   runs, because their targets' internal signals are gone.
 - The power figure leaves out the clock tree, the wires and the top level's
   clock gates, and the idle cycles around the passes are weighted at idle
-  power, so the job average is a lower bound. It is of the netlist before
-  the adder's alignment stage was rebalanced and the front end's halt logic
-  moved into the common cells.
+  power, so the job average is a lower bound.
 - Two proofs are bounded. The reorder buffer is proved for 16 cycles at 2
   slots (an unbounded run at 4 slots gave no answer in 9 minutes). The heap
   is checked at 8 entries, every level included, for 8 cycles (one operation)
