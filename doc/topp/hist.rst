@@ -47,25 +47,35 @@ Each lane updates one bin a cycle:
    * - Stage
      - Work
    * - s1
-     - Read of the bin; valid-bit lookup; the forward selects are formed from
-       the bins in s2 and s3
+     - Read of the bin; valid-bit lookup
    * - s2
-     - Read data, or the sum forwarded from s3 or s4, plus the weight
+     - Read data, gated by the valid bit, into the read data register, or the
+       sum forwarded from s4 or s5 in their place
    * - s3
-     - Write of the new sum and count; the valid bit sets
+     - Read data register, or the sum forwarded from s4, plus the weight
    * - s4
-     - The word just written, held for a read on the same edge
+     - Write of the new sum and count; the valid bit sets
+   * - s5
+     - The word just written, held for the read on the write's edge
 
-The word written in s3 is not in the file for the read one cycle earlier,
-and a read on the edge of the write gets undefined data from the macro. The
-update one behind therefore takes the sum from s3 and the update two behind
-takes it from s4, so back-to-back updates of one bin each add exactly once.
-The sum from s3 has its own adder and the select follows both adders, so the
-loop is one 46-bit add and a 2:1 mux.
+The word written in s4 is not in the file for the reads of the two updates
+behind it, and the read of the third one behind falls on the edge of the
+write, which gives undefined data from the macro. An update therefore takes
+the sum of the nearest update of its bin ahead of it:
+
+* one behind, from s4 into its adder in s3;
+* two behind, from s4 into its read data register in s2;
+* three behind, from s5 into its read data register in s2.
+
+Four or more behind, the file has the word. Back-to-back updates of one bin
+thus each add exactly once, at every distance. The forward selects are formed
+a stage early from the bins alone. The loop through s4 is one 46-bit add and a
+2:1 select. The RTL gives the forwarded sum its own adder, but synthesis
+shares one adder behind the select, so the select's fan-out is in the loop.
 
 The lane total adds the weight into a 32-bit word and counts its carries in
 a 14-bit word one cycle later, so the loop is a 32-bit add. The total is
-settled two cycles after the last update, by the time the last write lands.
+settled two cycles after the last update, before the last write lands.
 
 The stream never brings the first beat of a level while updates of the level
 before are in flight: a new level follows a scan or a job boundary, both many
@@ -74,9 +84,10 @@ cycles away. The lane checker asserts this.
 Scans
 -----
 
-A scan reads bin j of all 16 lanes in one cycle, j from 0 up. The read data,
-gated by the valid bits, go through an adder tree of one level a cycle
-(pairs, quads, halves, whole bin), so the scan has these stages:
+A scan reads bin j of all 16 lanes in one cycle, j from 0 up. The read data
+are gated and registered in the lanes as for an update, and go from those
+registers through an adder tree of one level a cycle (pairs, quads, halves,
+whole bin), so the scan has these stages:
 
 .. list-table::
    :header-rows: 1
@@ -87,14 +98,16 @@ gated by the valid bits, go through an adder tree of one level a cycle
    * - s1
      - Read of bin j in every lane
    * - s2
-     - Read data and valid bits; first tree level
-   * - s3 to s5
+     - Read data, gated by the valid bits, into the read data registers
+   * - s3
+     - First tree level
+   * - s4 to s6
      - Tree levels
-   * - s6
-     - Weight and count of bin j; one step of the running sum
    * - s7
-     - Whether bin j reached the target; the stop
+     - Weight and count of bin j; one step of the running sum
    * - s8
+     - Whether bin j reached the target; the stop
+   * - s9
      - Result registers (``done_*``)
 
 The running sum keeps ``remaining = T - 1 - weight so far`` next to the
@@ -102,10 +115,11 @@ weight and count so far. Bin j reaches the target exactly when the subtract
 ``remaining - weight(j)`` borrows, so the stop needs one 50-bit subtract and
 no compare after it. The step's bin is held a cycle and the results load from
 registers, so the borrow drives no wide enable. Reads go on until the stop
-is known, so up to six bins past the stop are read and dropped.
+is known, so up to seven bins past the stop are read and dropped. These reads
+count as scan work for the register-file enables.
 
-Z uses the same tree: one slot of the tree takes the 16 lane totals in place
-of read data.
+Z uses the same tree. A total pass loads the 16 lane totals, with counts of
+zero, into the read data registers in s2 and goes on from s3 like a bin.
 
 Outcomes
 --------
@@ -158,7 +172,7 @@ Enables and idle
 ----------------
 
 A lane's register file reads only in the cycle after a keyed token of the
-level reaches it, and during a scan, and writes only in s3 of an update.
+level reaches it, and during a scan, and writes only in s4 of an update.
 Updates and scans never meet on a port: a level's beats come only after the
 scan before it stopped. Nothing enables a register file in pass 1 or 4 or
 while idle. The wrapper drives every write-mask bit and takes ``ren_in``,
@@ -172,12 +186,26 @@ scan is empty, the marker queue is empty and no output pulses.
 Timing
 ------
 
-``make synth-topp-unit-hist`` gave 302 ps of setup slack at the slow corner
-in the path report and 26.4 ps in the layout estimate, worst on the
-forwarding path through s4. The unit has 37,402 cells, 8,267 registers and
-16 ``fakeregfile_128x64`` macros. The select of the total slot is held in 16
-copies, one a lane, because a single flop driving all 976 leaf bits ahead of
-the first adders was the worst path of the estimate.
+Apart from the forwarding loop's select, every adder of the unit takes its
+operands straight from flops. The register files' read data reach only the
+valid-bit gate and one select before the read data registers, and the lane
+totals of a total pass enter through the same select, so the tree has no slot
+select of its own. The scan's base is registered at the level's first beat,
+so the start of the running sum adds two registers. The clear and the total
+load are each held in 16 copies, one a lane, because a single flop would drive
+all 2,048 valid bits or all 976 register bits.
+
+``make synth-topp-unit-hist`` gave 291 ps of setup slack at the slow corner in
+the path report, worst on the forwarding loop through s4, and 17.8 ps in the
+layout estimate, worst on the scan's running-sum loop. The next paths of the
+estimate are 50-bit adds between registers (34.6 ps to 43.5 ps). The unit has
+41,813 cells, 10,007 registers and 16 ``fakeregfile_128x64`` macros.
+
+Synthesis builds paths between registers to 85% of the period, and the wide
+adds come out as carry chains that just meet that aim, so each ends a few tens
+of picoseconds inside the estimate. In ``make synth-topp`` the same forwarding
+loop showed 14.8 ps in one lane and 64.0 ps in another, so we read these
+figures to within about 50 ps.
 
 Verification
 ------------
@@ -200,8 +228,8 @@ cycles of every input.
      - Content
    * - ``test-topp-hist``
      - Scans stopping at every coarse and every fine bin; skips in bins 0
-       and 127; same-bin updates one, two and three beats apart in every
-       lane; fine scans that miss; tokens moved within b1; failures first,
+       and 127; same-bin updates one to four beats apart in every lane;
+       fine scans that miss; tokens moved within b1; failures first,
        in the middle and last of pass 2 and pass 3 with up to six ignored
        beats after them; Z = 0; end markers alone, with a status, and early;
        a random mix; 16,384 beats of weight 2^31 in every lane (Z = 2^49,
@@ -218,9 +246,11 @@ cycles of every input.
 The lane checker keeps a shadow of each lane's bins, updated once per update
 as it enters s1 and cleared at a level start. Every write must equal the
 shadow's sum and count, every scan read the shadow bin, and every lane total
-the shadow total, so a token added twice or lost fails at once. It also
-checks forwarding on back-to-back updates of one bin, the clear of the valid
-bits, no update during a scan, and read enables only for updates and scans.
+the shadow total, so a token added twice or lost fails at once. A total pass
+must find the total settled and pass it on as read data. The checker also
+holds each of the three forward selects to an update of the same bin exactly
+that far ahead, and checks the clear of the valid bits, no update during a
+scan or a total pass, and read enables only for updates and scans.
 The unit checker checks the stream's assumptions, one outcome per job that
 reaches pass 2 before its end marker, end markers in order with their stamps,
 the skip with its nucleus, and the idle flag.

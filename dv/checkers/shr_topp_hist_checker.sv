@@ -34,6 +34,7 @@ module shr_topp_hist_checker
     input lane_mask_t                   update_valid_s1,
     input logic                         updates_s2,
     input logic                         updates_s3,
+    input logic                         updates_s4,
     input logic                         scan_read_valid,
     input logic                         scan_start,
     input logic                         total_start,
@@ -127,15 +128,15 @@ module shr_topp_hist_checker
 
   scan_alone :
   assert property (scan_read_valid |-> update_valid_s1 == '0 && !updates_s2 && !updates_s3 &&
-      !level_clear_s1);
+      !updates_s4 && !level_clear_s1);
 
   scan_starts_empty :
-  assert property (scan_start || total_start |-> !updates_s2 && !updates_s3 &&
+  assert property (scan_start || total_start |-> !updates_s2 && !updates_s3 && !updates_s4 &&
       update_valid_s1 == '0);
 
   idle_means_quiet :
   assert property (hist_fe_idle |-> !scan_read_valid && update_valid_s1 == '0 && !updates_s2 &&
-      !updates_s3 && !scan_busy && marker_count == '0 && phase_idle);
+      !updates_s3 && !updates_s4 && !scan_busy && marker_count == '0 && phase_idle);
 
   // EVENTS
   skip_with_nucleus :
@@ -296,6 +297,7 @@ bind shr_topp_hist shr_topp_hist_checker u_hist_checker (
     .update_valid_s1            (update_valid_s1),
     .updates_s2                 (updates_s2),
     .updates_s3                 (updates_s3),
+    .updates_s4                 (updates_s4),
     .scan_read_valid            (scan_read_valid),
     .scan_start                 (scan_start),
     .total_start                (total_start),

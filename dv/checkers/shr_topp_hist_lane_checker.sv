@@ -12,19 +12,23 @@ module shr_topp_hist_lane_checker
     input weight_t                   update_weight_s1,
     input logic                      scan_read_valid,
     input bin_t                      scan_read_bin,
-    input logic    [  BIN_SUM_W-1:0] read_weight_s2,
-    input logic    [BIN_COUNT_W-1:0] read_count_s2,
-    input logic    [  BIN_SUM_W-1:0] total,
+    input logic                      total_load_s2,
+    input logic    [  BIN_SUM_W-1:0] read_weight_s3,
+    input logic    [BIN_COUNT_W-1:0] read_count_s3,
     // internal state
+    input logic    [  BIN_SUM_W-1:0] total,
     input logic                      read_enable,
     input bin_t                      read_bin,
     input logic                      update_valid_s2,
     input logic                      update_valid_s3,
+    input logic                      update_valid_s4,
     input bin_t                      update_bin_s2,
     input bin_t                      update_bin_s3,
-    input logic    [    ENTRY_W-1:0] entry_s3,
-    input logic                      forward_s3_s2,
+    input bin_t                      update_bin_s4,
+    input logic    [    ENTRY_W-1:0] entry_s4,
     input logic                      forward_s4_s2,
+    input logic                      forward_s5_s2,
+    input logic                      forward_s4_s3,
     input logic    [       BINS-1:0] bin_valid,
     input logic                      total_carry
 );
@@ -58,6 +62,8 @@ module shr_topp_hist_lane_checker
   logic [BIN_COUNT_W-1:0] expect_count_s2;
   logic [BIN_SUM_W-1:0] expect_weight_s3;
   logic [BIN_COUNT_W-1:0] expect_count_s3;
+  logic [BIN_SUM_W-1:0] expect_weight_s4;
+  logic [BIN_COUNT_W-1:0] expect_count_s4;
   logic shadow_live;
 
   always_comb begin
@@ -90,23 +96,25 @@ module shr_topp_hist_lane_checker
       expect_count_s2  <= expect_count_s1;
       expect_weight_s3 <= expect_weight_s2;
       expect_count_s3  <= expect_count_s2;
+      expect_weight_s4 <= expect_weight_s3;
+      expect_count_s4  <= expect_count_s3;
     end
   end
 
   // EXACTLY ONCE
   write_matches_shadow :
-  assert property (update_valid_s3 |-> entry_s3 == {expect_count_s3, expect_weight_s3});
+  assert property (update_valid_s4 |-> entry_s4 == {expect_count_s4, expect_weight_s4});
 
   write_follows_update :
-  assert property (update_valid_s3 |-> $past(update_valid_s1, 2));
+  assert property (update_valid_s4 |-> $past(update_valid_s1, 3));
 
   update_written :
-  assert property (update_valid_s1 |=> ##1 update_valid_s3);
+  assert property (update_valid_s1 |=> ##2 update_valid_s4);
 
   // The stream never brings a level's first beat while updates of the level
   // before are in flight, so the pipeline has nothing to drop at a clear.
   level_starts_empty :
-  assert property (level_clear_s1 |-> !update_valid_s2 && !update_valid_s3);
+  assert property (level_clear_s1 |-> !update_valid_s2 && !update_valid_s3 && !update_valid_s4);
 
   logic [  BIN_SUM_W-1:0] scan_expect_weight;
   logic [BIN_COUNT_W-1:0] scan_expect_count;
@@ -115,37 +123,59 @@ module shr_topp_hist_lane_checker
   assign scan_expect_count  = shadow_valid[scan_read_bin] ? shadow_count[scan_read_bin] : '0;
 
   scan_read_matches_shadow :
-  assert property (scan_read_valid |=> read_weight_s2 == $past(
-      scan_expect_weight
-  ) && read_count_s2 == $past(
-      scan_expect_count
+  assert property (scan_read_valid |=> ##1 read_weight_s3 == $past(
+      scan_expect_weight, 2
+  ) && read_count_s3 == $past(
+      scan_expect_count, 2
   ));
 
   total_matches_shadow :
   assert property (scan_read_valid && shadow_live |-> total == shadow_total && !total_carry);
 
+  // A total pass finds the total settled and passes it on as read data.
+  total_load_settled :
+  assert property (total_load_s2 && shadow_live |-> total == shadow_total && !total_carry &&
+      update_valid_s1 == 1'b0);
+
+  total_load_read :
+  assert property (total_load_s2 |=> read_weight_s3 == $past(total) && read_count_s3 == '0);
+
+  total_load_alone :
+  assert property (total_load_s2 |-> !scan_read_valid && !update_valid_s2 && !update_valid_s3 &&
+      !update_valid_s4 && !read_enable);
+
   // FORWARDING
-  forward_from_s3 :
-  assert property (update_valid_s2 && update_valid_s3 && update_bin_s2 == update_bin_s3 |->
-      forward_s3_s2);
+  // The next update of a bin takes its sum from s4 into its adder, and the two
+  // after it take it from s4 or s5 into the read data register. The file's
+  // word is used only when no update of the bin is that close ahead.
+  logic valid_s5;
+  bin_t bin_s5;
 
-  forward_from_s4 :
-  assert property (update_valid_s2 && !(update_valid_s3 && update_bin_s3 == update_bin_s2) && $past(
-      update_valid_s3
-  ) && $past(
-      update_bin_s3
-  ) == update_bin_s2 |-> forward_s4_s2);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s5 <= 1'b0;
+    else valid_s5 <= update_valid_s4;
+  end
 
-  no_stale_forward :
-  assert property (update_valid_s2 && forward_s3_s2 |-> update_valid_s3 &&
-      update_bin_s3 == update_bin_s2);
+  always_ff @(posedge clk) bin_s5 <= update_bin_s4;
+
+  forward_into_adder :
+  assert property (update_valid_s3 |-> forward_s4_s3 == (update_valid_s4 &&
+      update_bin_s4 == update_bin_s3));
+
+  forward_two_behind :
+  assert property (update_valid_s2 |-> forward_s4_s2 == (update_valid_s4 &&
+      update_bin_s4 == update_bin_s2));
+
+  forward_three_behind :
+  assert property (update_valid_s2 |-> forward_s5_s2 == (valid_s5 && bin_s5 == update_bin_s2));
 
   // CLEARS, SCANS AND ENABLES
   clear_empties_bins :
   assert property (level_clear_s1 |=> bin_valid == '0);
 
   no_update_during_scan :
-  assert property (scan_read_valid |-> !update_valid_s1 && !update_valid_s2 && !update_valid_s3);
+  assert property (scan_read_valid |-> !update_valid_s1 && !update_valid_s2 && !update_valid_s3 &&
+      !update_valid_s4);
 
   read_enable_only_for_work :
   assert property (read_enable |-> update_valid_s1 || scan_read_valid);
@@ -154,14 +184,21 @@ module shr_topp_hist_lane_checker
   assert property (read_enable |-> read_bin == (scan_read_valid ? scan_read_bin : update_bin_s1));
 
   // COVER
-  forward_s3_used :
-  cover property (update_valid_s2 && forward_s3_s2);
+  forward_into_adder_used :
+  cover property (update_valid_s3 && forward_s4_s3);
 
-  forward_s4_used :
-  cover property (update_valid_s2 && forward_s4_s2 && !forward_s3_s2);
+  // The update ahead of it is of another bin, so the forwarded sum is the one added.
+  logic other_bin_ahead;
+  assign other_bin_ahead = !(update_valid_s3 && update_bin_s3 == update_bin_s2);
+
+  forward_two_behind_used :
+  cover property (update_valid_s2 && forward_s4_s2 && other_bin_ahead);
+
+  forward_three_behind_used :
+  cover property (update_valid_s2 && forward_s5_s2 && !forward_s4_s2 && other_bin_ahead);
 
   read_meets_write :
-  cover property (read_enable && update_valid_s3 && read_bin == update_bin_s3);
+  cover property (read_enable && update_valid_s4 && read_bin == update_bin_s4);
 
 endmodule
 
@@ -174,18 +211,22 @@ bind shr_topp_hist_lane shr_topp_hist_lane_checker u_lane_checker (
     .update_weight_s1(update_weight_s1),
     .scan_read_valid (scan_read_valid),
     .scan_read_bin   (scan_read_bin),
-    .read_weight_s2  (read_weight_s2),
-    .read_count_s2   (read_count_s2),
+    .total_load_s2   (total_load_s2),
+    .read_weight_s3  (read_weight_s3),
+    .read_count_s3   (read_count_s3),
     .total           (total),
     .read_enable     (read_enable),
     .read_bin        (read_bin),
     .update_valid_s2 (update_valid_s2),
     .update_valid_s3 (update_valid_s3),
+    .update_valid_s4 (update_valid_s4),
     .update_bin_s2   (update_bin_s2),
     .update_bin_s3   (update_bin_s3),
-    .entry_s3        (entry_s3),
-    .forward_s3_s2   (forward_s3_s2),
+    .update_bin_s4   (update_bin_s4),
+    .entry_s4        (entry_s4),
     .forward_s4_s2   (forward_s4_s2),
+    .forward_s5_s2   (forward_s5_s2),
+    .forward_s4_s3   (forward_s4_s3),
     .bin_valid       (bin_valid),
     .total_carry     (total_carry)
 );

@@ -27,6 +27,7 @@ module shr_topp_lanes_checker
     input logic compare_load,
     input logic arith_load,
     input logic key_load,  // the lanes' key registers
+    input logic weight_load,  // the lanes' weight registers, one stage after the key
     input logic key_marker,  // the key stage holds an end marker
     input pass_e key_pass,
     input logic judge_marker,
@@ -240,6 +241,22 @@ module shr_topp_lanes_checker
       !(key_load && !key_marker && key_pass == PASS_MAX))
   else $error("key registers loaded for a pass-1 beat");
 
+  // The weight registers take the key of the beat that the key registers held, so they load on
+  // the edge after every key load and on no other.
+  logic key_load_held;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) key_load_held <= 1'b0;
+    else key_load_held <= key_load;
+  end
+
+  a_weight_load_after_key :
+  assert property (@(posedge clk) !rst_n || !armed || weight_load == key_load_held)
+  else
+    $error(
+        weight_load ? "weight registers loaded with no key load on the edge before" :
+            "weight registers idle after a key load"
+    );
+
   a_every_beat_loads :
   assert property (@(posedge clk) !rst_n || !armed || (!in_beat || compare_load || arith_load))
   else $error("beat taken without an operand load");
@@ -302,10 +319,11 @@ bind shr_topp_lanes shr_topp_lanes_checker u_lanes_checker (
     .compare_load                (compare_load),
     .arith_load                  (arith_load),
     .key_load                    (key_load_s7),
+    .weight_load                 (weight_load_s8),
     .key_marker                  (stage_meta[KEY_STAGE].end_marker),
     .key_pass                    (stage_meta[KEY_STAGE].pass),
     .judge_marker                (judge_marker),
-    .judge_status                (judge_meta.status),
+    .judge_status                (stage_meta[JUDGE_STAGE].status),
     .job_failed                  (job_failed),
     .max_found                   (max_found)
 );

@@ -188,7 +188,7 @@ module shr_topp_power_monitor
   default disable iff (rst_n !== 1'b1);
 
   // A read of a lane's file comes one edge after the update or clear that
-  // needs it, or while a scan runs. A write comes three edges after the update.
+  // needs it, or while a scan runs. A write comes four edges after the update.
   // Pass-1 and pass-4 beats never reach the histogram, so on their own they
   // leave every file disabled.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_hist_check
@@ -206,10 +206,10 @@ module shr_topp_power_monitor
            ));
 
     hist_write_with_update :
-    assert property (hist_write_enable[lane] |-> $past(update_lanes[lane], 3))
+    assert property (hist_write_enable[lane] |-> $past(update_lanes[lane], 4))
     else
       fail($sformatf(
-           "histogram lane %0d written with no update three edges before (beat at the buffer: valid %b pass %0d) at edge %0d",
+           "histogram lane %0d written with no update four edges before (beat at the buffer: valid %b pass %0d) at edge %0d",
            lane,
            beat_at_edge,
            int'(beat_pass_at_edge) + 1,

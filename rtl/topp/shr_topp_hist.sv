@@ -56,9 +56,8 @@ module shr_topp_hist
   job_t job_tag;
   logic job_failed;
   status_t job_status;
-  pass_e job_pass;  // last level judged, or the pass of the failure
   logic job_skipped;
-  pass_e job_level;
+  pass_e job_level;  // last level judged, or the pass of the failure
   bin_t job_b1;
   sum_t job_target;
   sum_t job_below_weight;
@@ -103,7 +102,10 @@ module shr_topp_hist
   end
 
   // UPDATE STAGE
+  // The clear is held once per lane, since each copy drives the lane's 128
+  // valid bits and its total.
   logic level_clear_s1;
+  lane_mask_t lane_clear_s1;
   lane_mask_t update_valid_s1;
   bin_t [LANES-1:0] update_bin_s1;
   weight_t [LANES-1:0] update_weight_s1;
@@ -115,12 +117,14 @@ module shr_topp_hist
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_clear_s1 <= 1'b0;
+      lane_clear_s1 <= '0;
       update_valid_s1 <= '0;
       updates_s2 <= 1'b0;
       updates_s3 <= 1'b0;
       updates_s4 <= 1'b0;
     end else begin
       level_clear_s1 <= level_clear;
+      lane_clear_s1 <= {LANES{level_clear}};
       update_valid_s1 <= update_valid;
       updates_s2 <= |update_valid_s1;
       updates_s3 <= updates_s2;
@@ -138,29 +142,30 @@ module shr_topp_hist
     end
   end
 
-  // The last write of a level lands in s3, and the lane totals settle with it.
-  assign updates_busy = level_clear_s1 || (|update_valid_s1) || updates_s2 || updates_s3;
+  // The last write of a level lands in s4, and the lane totals settle before it.
+  assign updates_busy = level_clear_s1 || (|update_valid_s1) || updates_s2 || updates_s3 ||
+      updates_s4;
 
   // LANES
   logic scan_read_valid;
   bin_t scan_read_bin;
-  logic [LANES-1:0][BIN_SUM_W-1:0] lane_read_weight_s2;
-  logic [LANES-1:0][BIN_COUNT_W-1:0] lane_read_count_s2;
-  logic [LANES-1:0][BIN_SUM_W-1:0] lane_total;
+  logic [LANES-1:0][BIN_SUM_W-1:0] lane_read_weight_s3;
+  logic [LANES-1:0][BIN_COUNT_W-1:0] lane_read_count_s3;
+  lane_mask_t total_load_s2;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     shr_topp_hist_lane u_lane (
         .clk             (clk),
         .rst_n           (rst_n),
-        .level_clear_s1  (level_clear_s1),
+        .level_clear_s1  (lane_clear_s1[lane]),
         .update_valid_s1 (update_valid_s1[lane]),
         .update_bin_s1   (update_bin_s1[lane]),
         .update_weight_s1(update_weight_s1[lane]),
         .scan_read_valid (scan_read_valid),
         .scan_read_bin   (scan_read_bin),
-        .read_weight_s2  (lane_read_weight_s2[lane]),
-        .read_count_s2   (lane_read_count_s2[lane]),
-        .total           (lane_total[lane])
+        .total_load_s2   (total_load_s2[lane]),
+        .read_weight_s3  (lane_read_weight_s3[lane]),
+        .read_count_s3   (lane_read_count_s3[lane])
     );
   end
 
@@ -181,9 +186,16 @@ module shr_topp_hist
   logic scan_busy;
 
   assign total_start = phase == PHASE_DRAIN && !updates_busy && job_level == PASS_COARSE;
-  assign scan_start = phase == PHASE_START;
-  assign scan_base_weight = job_level == PASS_COARSE ? '0 : job_below_weight;
-  assign scan_base_count = job_level == PASS_COARSE ? '0 : job_below_count;
+  assign scan_start  = phase == PHASE_START;
+
+  // The base is taken at the level's first beat, so that the start of the
+  // running sum adds registers alone.
+  always_ff @(posedge clk) begin
+    if (level_clear) begin
+      scan_base_weight <= beat.pass == PASS_COARSE ? '0 : job_below_weight;
+      scan_base_count  <= beat.pass == PASS_COARSE ? '0 : job_below_count;
+    end
+  end
 
   shr_topp_hist_scan u_scan (
       .clk                (clk),
@@ -195,9 +207,9 @@ module shr_topp_hist
       .scan_base_count    (scan_base_count),
       .scan_read_valid    (scan_read_valid),
       .scan_read_bin      (scan_read_bin),
-      .lane_read_weight_s2(lane_read_weight_s2),
-      .lane_read_count_s2 (lane_read_count_s2),
-      .lane_total         (lane_total),
+      .total_load_s2      (total_load_s2),
+      .lane_read_weight_s3(lane_read_weight_s3),
+      .lane_read_count_s3 (lane_read_count_s3),
       .total_valid        (total_valid),
       .total              (total),
       .done_valid         (done_valid),
@@ -239,8 +251,8 @@ module shr_topp_hist
         PHASE_TOTAL: if (total_valid) phase <= total_zero ? PHASE_IDLE : PHASE_TARGET;
         PHASE_TARGET: if (target_taken) phase <= PHASE_START;
         PHASE_START: phase <= PHASE_SCAN;
-        // PHASE_SCAN; an unused code returns to idle
-        default: if (done_valid || phase != PHASE_SCAN) phase <= PHASE_IDLE;
+        PHASE_SCAN: if (done_valid) phase <= PHASE_IDLE;
+        default: phase <= PHASE_IDLE;
       endcase
     end
   end
@@ -258,7 +270,6 @@ module shr_topp_hist
       job_tag <= '0;
       job_failed <= 1'b0;
       job_status <= STATUS_OK;
-      job_pass <= PASS_COARSE;
       job_skipped <= 1'b0;
       job_level <= PASS_COARSE;
     end else begin
@@ -281,7 +292,6 @@ module shr_topp_hist
         job_status <= STATUS_CHANGED;
       end
 
-      if (beat_judged) job_pass <= beat.pass;
       if (level_clear) job_level <= beat.pass;
       if (skip) job_skipped <= 1'b1;
     end
@@ -390,7 +400,7 @@ module shr_topp_hist
     marker_stamped = marker_head;
     if (marker_own && marker_head.status == STATUS_OK) begin
       marker_stamped.status  = job_status;
-      marker_stamped.pass    = job_pass;
+      marker_stamped.pass    = job_level;
       marker_stamped.skipped = job_skipped;
     end
   end
@@ -420,7 +430,7 @@ module shr_topp_hist
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hist_fe_idle <= 1'b1;
     else
-      hist_fe_idle <= !lanes_hist_beat_valid && !updates_busy && !updates_s4 &&
+      hist_fe_idle <= !lanes_hist_beat_valid && !updates_busy &&
           phase == PHASE_IDLE && !scan_busy && marker_count == '0 && !outputs_valid;
   end
 

@@ -31,15 +31,15 @@ module shr_topp_lanes
 );
 
   // Stage n holds a beat n edges after it was on the port. The tree result is in stage 4, the
-  // multiplier takes its operands from stage 3 and the lanes' key registers are stage 7.
+  // multiplier takes its operands from stage 3 and the lanes' key registers are stage 8.
   localparam int unsigned JUDGE_STAGE = $clog2(LANES);
   localparam int unsigned SCALE_STAGE = FP32_ADD_LATENCY;
   localparam int unsigned KEY_STAGE = FP32_ADD_LATENCY + FP32_MUL_LATENCY + 1;
-  localparam int unsigned OUT_STAGE = KEY_STAGE + 1;
-  localparam logic [31:0] ORDER_ZERO = 32'h8000_0000;
+  localparam int unsigned OUT_STAGE = KEY_STAGE + 2;
+  localparam order_t ORDER_ZERO = 32'h8000_0000;
 
   // Ordering of flushed FP32 values as unsigned words, with both zeros equal
-  function automatic logic [31:0] logit_order(input fp32_t logit);
+  function automatic order_t logit_order(input fp32_t logit);
     if (logit[30:23] == '0) return ORDER_ZERO;
     return logit[31] ? ~logit : {1'b1, logit[30:0]};
   endfunction
@@ -73,7 +73,7 @@ module shr_topp_lanes
 
   // RUNNING MAXIMUM
   logic max_found;
-  logic [31:0] max_order;
+  order_t max_order;
   fp32_t max_value;
   token_t max_index;
 
@@ -83,7 +83,7 @@ module shr_topp_lanes
   logic compare_load;
   logic arith_load;
   fp32_t [LANES-1:0] entry_logit;
-  logic [LANES-1:0][31:0] entry_order;
+  order_t [LANES-1:0] entry_order;
   lane_mask_t entry_sign;
   lane_mask_t entry_found;
   lane_mask_t entry_nonfinite;
@@ -170,7 +170,7 @@ module shr_topp_lanes
 
   // PASS-1 TREE
   logic tree_found;
-  logic [31:0] tree_order;
+  order_t tree_order;
   logic tree_zero_sign;
   logic [LANE_W-1:0] tree_lane;
   logic tree_nonfinite;
@@ -194,7 +194,6 @@ module shr_topp_lanes
   // Beats are judged in stream order. The first failure fixes the job's status and cuts it, and
   // later beats of the job change nothing until its end marker, which takes the stamp and clears
   // the job state for the next job.
-  meta_t judge_meta;
   logic judge_marker;
   logic judge_beat;
   logic judge_clean;
@@ -209,20 +208,21 @@ module shr_topp_lanes
   fp32_t tree_value;
   job_end_t stamp;
 
-  assign judge_meta = stage_meta[JUDGE_STAGE];
-  assign judge_marker = stage_valid[JUDGE_STAGE] && judge_meta.end_marker;
-  assign judge_beat = stage_valid[JUDGE_STAGE] && !judge_meta.end_marker &&
-      judge_meta.pass == PASS_MAX && !job_failed;
-  assign judge_clean = judge_beat && !judge_meta.error && !tree_nonfinite;
+  // Beat in the judge stage
+  assign judge_marker = stage_valid[JUDGE_STAGE] && stage_meta[JUDGE_STAGE].end_marker;
+  assign judge_beat = stage_valid[JUDGE_STAGE] && !stage_meta[JUDGE_STAGE].end_marker &&
+      stage_meta[JUDGE_STAGE].pass == PASS_MAX && !job_failed;
+  assign judge_clean = judge_beat && !stage_meta[JUDGE_STAGE].error && !tree_nonfinite;
   assign tree_above = tree_found && (!max_found || tree_order > max_order);
   assign max_update = judge_clean && tree_above;
   assign found_after = max_found || tree_found;
-  assign fail = judge_beat &&
-      (judge_meta.error || tree_nonfinite || (judge_meta.last && !found_after));
-  assign release_max = judge_clean && judge_meta.last && found_after && !job_greedy[judge_meta.job];
+  assign fail = judge_beat && (stage_meta[JUDGE_STAGE].error || tree_nonfinite ||
+      (stage_meta[JUDGE_STAGE].last && !found_after));
+  assign release_max = judge_clean && stage_meta[JUDGE_STAGE].last && found_after &&
+      !job_greedy[stage_meta[JUDGE_STAGE].job];
 
   always_comb begin
-    if (judge_meta.error) fail_status = read_status(judge_meta.resp);
+    if (stage_meta[JUDGE_STAGE].error) fail_status = read_status(stage_meta[JUDGE_STAGE].resp);
     else if (tree_nonfinite) fail_status = STATUS_NONFINITE;
     else fail_status = STATUS_NO_FINITE;
 
@@ -231,7 +231,7 @@ module shr_topp_lanes
     else tree_value = ~tree_order;
 
     stamp = '{
-        job: judge_meta.job,
+        job: stage_meta[JUDGE_STAGE].job,
         status: STATUS_OK,
         pass: PASS_MAX,
         ran: 1'b1,
@@ -239,8 +239,8 @@ module shr_topp_lanes
         argmax: '0,
         max: '0
     };
-    if (judge_meta.status != STATUS_OK) begin
-      stamp.status = judge_meta.status;
+    if (stage_meta[JUDGE_STAGE].status != STATUS_OK) begin
+      stamp.status = stage_meta[JUDGE_STAGE].status;
       stamp.ran = 1'b0;
     end else if (job_failed) begin
       stamp.status = job_status;
@@ -273,9 +273,9 @@ module shr_topp_lanes
       end
 
       lanes_stream_cut_valid <= fail;
-      if (fail) lanes_stream_cut_job <= judge_meta.job;
+      if (fail) lanes_stream_cut_job <= stage_meta[JUDGE_STAGE].job;
       lanes_buffer_max_ready_valid <= release_max;
-      if (release_max) lanes_buffer_max_ready_job <= judge_meta.job;
+      if (release_max) lanes_buffer_max_ready_job <= stage_meta[JUDGE_STAGE].job;
     end
   end
 
@@ -283,7 +283,7 @@ module shr_topp_lanes
     if (max_update) begin
       max_order <= tree_order;
       max_value <= tree_value;
-      max_index <= {judge_meta.beat, tree_lane};
+      max_index <= {stage_meta[JUDGE_STAGE].beat, tree_lane};
     end
   end
 
@@ -304,28 +304,31 @@ module shr_topp_lanes
   // LANES
   fp32_t max_negated;
   fp32_t scale_s3;
-  lane_mask_t keyed_s8;
-  key_t [LANES-1:0] key_s8;
-  weight_t [LANES-1:0] weight_s8;
+  lane_mask_t keyed_s9;
+  key_t [LANES-1:0] key_s9;
+  weight_t [LANES-1:0] weight_s9;
   logic key_load_s7;
+  logic weight_load_s8;
 
   assign max_negated = {~max_value[31], max_value[30:0]};
   assign scale_s3 = job_scale[stage_meta[SCALE_STAGE].job];
   assign key_load_s7 = stage_valid[KEY_STAGE];
+  assign weight_load_s8 = stage_valid[OUT_STAGE-1];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     shr_topp_lane u_lane (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .arith_load   (arith_load),
-        .logit        (entry_logit[lane]),
-        .max_negated  (max_negated),
-        .scale_s3     (scale_s3),
-        .lane_valid_s7(stage_meta[KEY_STAGE].mask[lane] && !stage_meta[KEY_STAGE].end_marker),
-        .key_load_s7  (key_load_s7),
-        .keyed_s8     (keyed_s8[lane]),
-        .key_s8       (key_s8[lane]),
-        .weight_s8    (weight_s8[lane])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .arith_load    (arith_load),
+        .logit         (entry_logit[lane]),
+        .max_negated   (max_negated),
+        .scale_s3      (scale_s3),
+        .lane_valid_s7 (stage_meta[KEY_STAGE].mask[lane] && !stage_meta[KEY_STAGE].end_marker),
+        .key_load_s7   (key_load_s7),
+        .weight_load_s8(weight_load_s8),
+        .keyed_s9      (keyed_s9[lane]),
+        .key_s9        (key_s9[lane]),
+        .weight_s9     (weight_s9[lane])
     );
   end
 
@@ -345,9 +348,9 @@ module shr_topp_lanes
         error: stage_meta[OUT_STAGE].error,
         resp: stage_meta[OUT_STAGE].resp,
         changed: stage_meta[OUT_STAGE].changed,
-        keyed: keyed_s8,
-        key: key_s8,
-        weight: weight_s8,
+        keyed: keyed_s9,
+        key: key_s9,
+        weight: weight_s9,
         job_end: stage_job_end[OUT_STAGE]
     };
   end
@@ -362,21 +365,5 @@ module shr_topp_lanes
       lanes_fe_idle <= stage_valid_next == '0 && !hist_valid_next && !select_valid_next &&
         !fail && !release_max;
   end
-
-  // Fields the lanes have no use for: the rest of the job, the fields the judgement does not read,
-  // and the mask and validation status, which stop at the key stage and the judgement.
-  logic unused_fields;
-  assign unused_fields = ^{
-    fe_units_job.status,
-    fe_units_job.row,
-    fe_units_job.length,
-    fe_units_job.top_p,
-    fe_units_job.draw,
-    judge_meta.first,
-    judge_meta.mask,
-    judge_meta.changed,
-    stage_meta[OUT_STAGE].mask,
-    stage_meta[OUT_STAGE].status
-  };
 
 endmodule

@@ -5,23 +5,23 @@ module shr_topp_lanes_max
     input logic clk,
     input logic rst_n,
 
-    input logic                         in_valid,     // a valid beat of pass 1
-    input lane_mask_t                   in_found,     // valid lanes holding a finite logit
-    input logic       [LANES-1:0][31:0] in_order,
-    input lane_mask_t                   in_sign,
-    input logic                         in_nonfinite,
+    input logic                   in_valid,     // a valid beat of pass 1
+    input lane_mask_t             in_found,     // valid lanes holding a finite logit
+    input order_t     [LANES-1:0] in_order,
+    input lane_mask_t             in_sign,
+    input logic                   in_nonfinite,
 
     // four cycles after in_valid
-    output logic              out_found,
-    output logic [      31:0] out_order,
-    output logic              out_zero_sign,  // sign of the winner when it is a zero
-    output logic [LANE_W-1:0] out_lane,
-    output logic              out_nonfinite
+    output logic                out_found,
+    output order_t              out_order,
+    output logic                out_zero_sign,  // sign of the winner when it is a zero
+    output logic   [LANE_W-1:0] out_lane,
+    output logic                out_nonfinite
 );
 
   typedef struct packed {
     logic found;
-    logic [31:0] order;
+    order_t order;
     logic sign;
     logic [LANE_W-1:0] lane;
   } node_t;

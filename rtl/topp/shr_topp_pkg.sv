@@ -21,6 +21,7 @@ package shr_topp_pkg;
   localparam resp_t RESP_OKAY = 2'b00;
   localparam resp_t RESP_SLVERR = 2'b10;
   localparam resp_t RESP_DECERR = 2'b11;
+  typedef logic [$bits(fp32_t)-1:0] order_t;  // flushed FP32 that compares as an unsigned word
 
   // JOBS
   localparam int unsigned JOBS = 4;  // jobs in flight
@@ -71,6 +72,8 @@ package shr_topp_pkg;
   typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [P_W-1:0] top_p_t;
+  localparam int unsigned DRAW_W = 32;  // u
+  typedef logic [DRAW_W-1:0] draw_t;
 
   // PASSES
   // The record numbers them 1 to 4.
@@ -80,6 +83,8 @@ package shr_topp_pkg;
     PASS_FINE   = 2'd2,
     PASS_SAMPLE = 2'd3
   } pass_e;
+  localparam int unsigned PASS_COUNT_W = 3;  // pass number in the record, 0 to 4
+  typedef logic [PASS_COUNT_W-1:0] pass_count_t;
 
   // OPCODES
   localparam logic [3:0] OP_SAMPLE = 4'd1;
@@ -117,7 +122,7 @@ package shr_topp_pkg;
     length_t length;  // V
     fp32_t scale;  // c = log2(e) / T, top-p jobs only
     top_p_t top_p;  // p in Q1.16, top-p jobs only
-    logic [31:0] draw;  // u, top-p jobs only
+    draw_t draw;  // u, top-p jobs only
   } topp_job_t;
 
   // SIDE-QUEUE ENTRY
@@ -214,7 +219,7 @@ package shr_topp_pkg;
   typedef struct packed {
     job_t job;
     status_t status;
-    logic [2:0] passes;  // pass number 1 to 4, 0 for a failed validation
+    pass_count_t passes;  // pass number 1 to 4, 0 for a failed validation
     logic skipped;
     token_t token;
     token_t argmax;

@@ -626,31 +626,32 @@ package tb_topp_hist_pkg;
       jobs.push_back(job);
     endfunction
 
-    // Every lane keyed on every beat, with the same bin one, two and three
-    // beats apart, on both levels.
+    // Every lane keyed on every beat, with the same bin one to four beats
+    // apart, on both levels.
     function void add_same_bin();
       hist_job job;
       int coarse_bin;
-      int fine[3];
+      int fine[4];
       int pattern;
       job = new_topp("same-bin");
       coarse_bin = rng.below(BINS);
       foreach (fine[index]) fine[index] = rng.below(FINE_BINS);
       repeat (rng.range(12, 40)) job.coarse.push_back(random_beat(0, 0));
       for (int lane = 0; lane < LANES; lane++) begin
-        pattern = (lane + rng.below(2)) % 4;
+        pattern = (lane + rng.below(2)) % 5;
         foreach (job.coarse[index]) begin
           int choice;
           case (pattern)
             0: choice = 0;
             1: choice = index % 2;
             2: choice = index % 3;
-            default: choice = rng.below(3);
+            3: choice = index % 4;
+            default: choice = rng.below(4);
           endcase
           set_token(job.coarse[index], lane, coarse_bin * FINE_BINS + fine[choice]);
         end
       end
-      aim_at(job, coarse_bin * FINE_BINS + fine[rng.below(3)]);
+      aim_at(job, coarse_bin * FINE_BINS + fine[rng.below(4)]);
       copy_fine(job);
       jobs.push_back(job);
     endfunction
