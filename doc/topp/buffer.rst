@@ -60,9 +60,10 @@ burst's first beat, from which the front end forms the address.
 Side queue
 ----------
 
-The reader pushes one entry per burst in the cycle of its AR handshake, and
-one end marker per job after its last burst. Pushes are always taken. Inside
-the unit the two kinds are kept apart:
+The reader pushes one entry per burst in the first cycle that the burst's
+``arvalid`` is high, before the AR handshake, and one end marker per job after
+its last burst. Pushes are always taken. Inside the unit the two kinds are
+kept apart:
 
 - Bursts go into an 80-entry array (job, sweep, beats, first beat, last flag,
   last-beat mask). The landing pointer and the delivery pointer each read it
@@ -74,9 +75,10 @@ the unit the two kinds are kept apart:
   markers can wait.
 
 A marker is due once the count of bursts that have left equals its own count,
-that is once every burst pushed ahead of it has left. The reader's credit of
-80 entries counts bursts and markers together, so the burst array cannot
-overflow either.
+that is once every burst pushed ahead of it has left. The same two counts
+show an empty burst array when they are equal, since the array holds fewer
+than 128 bursts. The reader's credit of 80 entries counts bursts and markers
+together, so the burst array cannot overflow either.
 
 Drain
 -----
@@ -134,12 +136,18 @@ other. ``error`` and ``resp`` come from the response flops. An end marker
 carries its job and status, with the other fields zero and the data register
 left as it was.
 
-A cut or skip that arrives while a beat is in s1 still stops it there, by
-the pulse itself as well as the bits. No beat of a cut job is therefore
-delivered in any cycle after the cut pulse, and a beat delivered in the
-cycle of the pulse had already left. The beat was counted free when it was
-taken, so nothing else changes. An item taken in cycle t is on
-``buffer_lanes_beat`` in cycle t + 2.
+A cut that arrives while a beat is in s1 still stops it there, by the pulse
+itself as well as the bit. No beat of a cut job is therefore delivered in
+any cycle after the cut pulse, and a beat delivered in the cycle of the pulse
+had already left. The beat was counted free when it was taken, so nothing
+else changes. An item taken in cycle t is on ``buffer_lanes_beat`` in cycle
+t + 2.
+
+A skip needs no such stop. A beat of the sample sweep is read only after the
+sample-ready event of its job, which the selector raises at least six cycles
+after the nucleus that comes with the skip. By then the skip bit is set, and
+it drops every beat of that sweep at the head without a read, so none of them
+reaches s1. The checker asserts this.
 
 Idle
 ----
@@ -152,9 +160,12 @@ Verification
 ------------
 
 The bound checker (``shr_topp_buffer_checker``) keeps its own model of the
-side queue, the landed beats and the per-tag state from the ports alone, and
-checks:
+side queue, the landed beats and the per-tag state from the ports alone. It
+also reads the drain decisions, and the landing count and bank enables of
+``shr_topp_buffer_store``, inside the unit. It checks:
 
+- ``m_axi_rready`` low in reset and never falling after it, including while
+  the unit clock is stopped;
 - routing, the read-beat, read-done and error-event pulses against the R
   handshakes;
 - every logits beat written to its bank in the cycle after it came, the
@@ -165,6 +176,7 @@ checks:
 - every beat taken once, in landing order and only once landed, dropped only
   for a cut or skip, read only when released, and a marker taken exactly when
   due;
+- no beat of the sample sweep of a skipped job in s1;
 - that a droppable beat, a due marker and a released beat whose bank is free
   never wait;
 - the credit pulses, the delivered item and its fields two cycles after the

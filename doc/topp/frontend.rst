@@ -20,12 +20,15 @@ Structure
      - Contains
    * - ``shr_topp_frontend``
      - Descriptor credit and buffer, job table, dispatch, record assembly,
-       error event selection, counters, clock enables
+       counters, clock enables
    * - ``shr_topp_frontend_check``
      - Two-stage descriptor decode and validation
    * - ``shr_topp_frontend_write``
      - AW and W registers of one record, ``bready`` and the tracker of records
        waiting for their B
+   * - ``shr_topp_frontend_errors``
+     - Registered read errors, their addresses, the choice between error
+       sources and the capture register
    * - ``shr_topp_frontend_pkg``
      - ``ID`` and ``VERSION`` values, descriptor, job-record, record-tag and
        error-capture types
@@ -190,8 +193,11 @@ Timing
 The longest paths end at the ``PERF_PASSES`` counter: from the record pointer
 through the result mux and the adder, because a record's ``PASS`` is added in
 the cycle that it is issued, and from the APB inputs through the write strobe
-that clears the counters. There is no make target yet that synthesizes the
-front end alone, so this note gives no slack figure.
+that clears the counters. ``make synth-topp-unit-frontend`` synthesizes the
+front end alone. It gave 202.6 ps of setup slack at the slow corner in the
+path report, from ``psel`` through the clear, and 61.9 ps in the layout
+estimate, from the record pointer through the adder. The unit has 13,916
+cells and 3,628 registers.
 
 Checker
 -------
@@ -232,5 +238,7 @@ It asserts:
   are low, a descriptor request only after two enabled cycles, the enables
   high after any work and low one edge after the block has nothing left, and
   ``bready`` rising only after the clocks ran
+* ``bready`` never falling out of reset, which holds while the unit clocks are
+  stopped too, since the front end runs on the free clock
 * the first error kept, an event taken into an empty or cleared capture, a
   logits error captured with its job, response and burst address

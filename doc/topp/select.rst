@@ -27,7 +27,8 @@ Per-tag state
 We keep one set of registers for each of the four tags, so nothing depends
 on how far apart the jobs run:
 
-* p, u and the greedy flag, loaded from ``fe_units_job`` at dispatch;
+* p, u and the greedy flag, loaded from ``fe_units_job`` at dispatch (the
+  greedy flag is control state and resets to zero);
 * k*, the nucleus count and the skip flag, loaded from
   ``hist_select_nucleus``;
 * r, written by the multiplier;

@@ -303,6 +303,14 @@ module shr_topp_buffer_checker
   assert property (@(posedge clk) !rst_n || !armed || m_axi_rready)
   else $error("rready low out of reset: the landing waited");
 
+  // rready must also hold while the unit clock is stopped, where no edge samples it, so a fall
+  // is caught as an event.
+  always @(negedge m_axi_rready) begin
+    a_rready_stays :
+    assert (!rst_n || !armed)
+    else $error("rready fell out of reset");
+  end
+
   a_read_beat_pulse :
   assert property (@(posedge clk) !rst_n || !armed || (buffer_fe_read_beat == accept_history))
   else $error("read-beat pulse does not follow the R handshake");
@@ -443,8 +451,8 @@ module shr_topp_buffer_checker
   else $error("entry-free pulse does not match a marker or a burst's last beat leaving");
 
   // DELIVERY
-  // Each taken item reaches the output two cycles later, unless a cut or skip of its job came
-  // by the cycle after the take.
+  // Each taken item reaches the output two cycles later, unless a cut of its job came by the
+  // cycle after the take.
   typedef struct packed {
     logic valid;
     logic sample_sweep;
@@ -484,9 +492,7 @@ module shr_topp_buffer_checker
     end else begin
       expected_s1.valid <= taken.valid;
       expected_s2.valid <= expected_s1.valid && (expected_s1.beat.end_marker ||
-          !((model_cut[expected_s1.beat.job] || cut_pulse[expected_s1.beat.job]) ||
-            (expected_s1.sample_sweep &&
-             (model_skip[expected_s1.beat.job] || skip_pulse[expected_s1.beat.job]))));
+          !(model_cut[expected_s1.beat.job] || cut_pulse[expected_s1.beat.job]));
     end
   end
 
@@ -496,6 +502,14 @@ module shr_topp_buffer_checker
     expected_s2.sample_sweep <= expected_s1.sample_sweep;
     expected_s2.beat <= expected_s1.beat;
   end
+
+  // The sample-ready that a sample-sweep beat waits for comes well after the job's skip, so no
+  // such beat of a skipped job is ever in the read stage, where only a cut stops a beat.
+  a_no_sample_sweep_after_skip :
+  assert property (@(posedge clk) !rst_n || !armed || !(expected_s1.valid &&
+      !expected_s1.beat.end_marker && expected_s1.sample_sweep &&
+      (model_skip[expected_s1.beat.job] || skip_pulse[expected_s1.beat.job])))
+  else $error("sample-sweep beat of skipped job %0d in the read stage", expected_s1.beat.job);
 
   a_delivery :
   assert property (@(posedge clk) !rst_n || !armed || (buffer_lanes_beat_valid == expected_s2.valid))
@@ -589,8 +603,8 @@ bind shr_topp_buffer shr_topp_buffer_checker u_buffer_checker (
     .take_beat                       (take_beat),
     .read_beat                       (read_beat),
     .take_marker                     (take_marker),
-    .landed_count                    (landed_count),
-    .bank_write                      (bank_write),
-    .bank_read                       (bank_read),
-    .bank_enable                     (bank_enable)
+    .landed_count                    (u_store.landed_count),
+    .bank_write                      (u_store.bank_write),
+    .bank_read                       (u_store.bank_read),
+    .bank_enable                     (u_store.bank_enable)
 );

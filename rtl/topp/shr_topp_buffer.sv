@@ -113,7 +113,7 @@ module shr_topp_buffer
   logic take_marker;
   job_t land_job;
   beat_t land_first_beat;
-  logic [SIDE_COUNT_W-1:0] burst_count;
+  logic bursts_empty;
   logic [$clog2(JOBS+1)-1:0] marker_count;
 
   shr_topp_buffer_side u_side (
@@ -130,7 +130,7 @@ module shr_topp_buffer
       .marker_job     (marker_job),
       .marker_status  (marker_status),
       .marker_done    (take_marker),
-      .burst_count    (burst_count),
+      .bursts_empty   (bursts_empty),
       .marker_count   (marker_count)
   );
 
@@ -147,19 +147,12 @@ module shr_topp_buffer
   end
 
   // LANDING FIFO
-  logic take_beat;
-  logic read_beat;
-  logic beat_landed;
-  logic read_blocked;
+  logic  take_beat;
+  logic  read_beat;
+  logic  beat_landed;
+  logic  read_blocked;
   data_t read_data;
   resp_t read_resp;
-  // Watched by the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [FIFO_COUNT_W-1:0] landed_count;
-  logic [1:0] bank_write;
-  logic [1:0] bank_read;
-  logic [1:0] bank_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   shr_topp_buffer_store u_store (
       .clk         (clk),
@@ -172,11 +165,7 @@ module shr_topp_buffer
       .beat_landed (beat_landed),
       .read_blocked(read_blocked),
       .read_data   (read_data),
-      .read_resp   (read_resp),
-      .landed_count(landed_count),
-      .bank_write  (bank_write),
-      .bank_read   (bank_read),
-      .bank_enable (bank_enable)
+      .read_resp   (read_resp)
   );
 
   // JOB STATE
@@ -188,7 +177,6 @@ module shr_topp_buffer
   logic [JOBS-1:0] fine_released;
   logic [JOBS-1:0] sample_released;
   logic [JOBS-1:0] cut_now;  // cut before or in this cycle
-  logic [JOBS-1:0] skip_now;
 
   always_comb begin
     for (int tag = 0; tag < JOBS; tag++) begin
@@ -196,7 +184,6 @@ module shr_topp_buffer
           (lanes_stream_cut_valid && lanes_stream_cut_job == job_t'(tag)) ||
           (hist_stream_cut_valid && hist_stream_cut_job == job_t'(tag)) ||
           (select_stream_cut_valid && select_stream_cut_job == job_t'(tag));
-      skip_now[tag] = skip[tag] || (hist_stream_skip_valid && hist_stream_skip_job == job_t'(tag));
     end
   end
 
@@ -217,7 +204,7 @@ module shr_topp_buffer
           sample_released[tag] <= 1'b0;
         end else begin
           if (cut_now[tag]) cut[tag] <= 1'b1;
-          if (skip_now[tag]) skip[tag] <= 1'b1;
+          if (hist_stream_skip_valid && hist_stream_skip_job == job_t'(tag)) skip[tag] <= 1'b1;
           if (lanes_buffer_max_ready_valid && lanes_buffer_max_ready_job == job_t'(tag)) begin
             coarse_released[tag] <= 1'b1;
           end
@@ -283,7 +270,6 @@ module shr_topp_buffer
   logic drain_marker_s1;
   job_t drain_job_s1;
   pass_e drain_pass_s1;
-  logic drain_sample_sweep_s1;
   beat_t drain_beat_s1;
   logic drain_first_s1;
   logic drain_last_s1;
@@ -301,7 +287,6 @@ module shr_topp_buffer
       drain_marker_s1 <= 1'b1;
       drain_job_s1 <= marker_job;
       drain_pass_s1 <= PASS_MAX;
-      drain_sample_sweep_s1 <= 1'b0;
       drain_beat_s1 <= '0;
       drain_first_s1 <= 1'b0;
       drain_last_s1 <= 1'b0;
@@ -311,7 +296,6 @@ module shr_topp_buffer
       drain_marker_s1 <= 1'b0;
       drain_job_s1 <= head_entry.job;
       drain_pass_s1 <= head_pass;
-      drain_sample_sweep_s1 <= head_entry.sweep == PASS_SAMPLE;
       drain_beat_s1 <= head_entry.first_beat + BEAT_W'(head_offset);
       drain_first_s1 <= head_entry.first_beat == '0 && head_offset == '0;
       drain_last_s1 <= head_entry.last && head_last_beat;
@@ -320,10 +304,10 @@ module shr_topp_buffer
     end
   end
 
-  // A cut or skip that arrives while a beat is read still stops it here, so no beat of a cut
-  // job leaves after the cycle of the cut.
-  assign drain_squash_s1 = !drain_marker_s1 &&
-      (cut_now[drain_job_s1] || (drain_sample_sweep_s1 && skip_now[drain_job_s1]));
+  // A cut that arrives while a beat is read still stops it here, so no beat of a cut job leaves
+  // after the cycle of the cut. A skip needs no such stop: the sample-ready that a sample-sweep
+  // beat waits for comes at least six cycles after the skip, whose bit drops those beats first.
+  assign drain_squash_s1 = !drain_marker_s1 && cut_now[drain_job_s1];
 
   // OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -352,15 +336,9 @@ module shr_topp_buffer
     if (!rst_n) begin
       buffer_fe_idle <= 1'b1;
     end else begin
-      buffer_fe_idle <= burst_count == '0 && marker_count == '0 && !beat_landed &&
+      buffer_fe_idle <= bursts_empty && marker_count == '0 && !beat_landed &&
           !reader_buffer_entry_valid && !drain_valid_s1 && !buffer_lanes_beat_valid;
     end
   end
-
-  // Only the tag of a dispatched job is used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  topp_job_t unused_job;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_job = fe_units_job;
 
 endmodule

@@ -22,7 +22,7 @@ module shr_topp_buffer_side
     output status_t     marker_status,
     input  logic        marker_done,
 
-    output logic [  SIDE_COUNT_W-1:0] burst_count,
+    output logic                      bursts_empty,
     output logic [$clog2(JOBS+1)-1:0] marker_count
 );
 
@@ -77,30 +77,15 @@ module shr_topp_buffer_side
     end
   end
 
-  // The head decision comes late in the cycle, so it only picks among counts formed ahead of it.
-  logic [SIDE_COUNT_W-1:0] burst_next;
-
-  always_comb begin
-    unique case ({
-      push_burst, head_done
-    })
-      2'b10:   burst_next = burst_count + 1'b1;
-      2'b01:   burst_next = burst_count - 1'b1;
-      default: burst_next = burst_count;
-    endcase
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer <= '0;
       land_pointer  <= '0;
       head_pointer  <= '0;
-      burst_count   <= '0;
     end else begin
       if (push_burst) write_pointer <= write_pointer == LAST_ENTRY ? '0 : write_pointer + 1'b1;
       if (land_advance) land_pointer <= land_pointer == LAST_ENTRY ? '0 : land_pointer + 1'b1;
       if (head_done) head_pointer <= head_pointer == LAST_ENTRY ? '0 : head_pointer + 1'b1;
-      burst_count <= burst_next;
     end
   end
 
@@ -165,6 +150,9 @@ module shr_topp_buffer_side
       if (head_done) bursts_done <= bursts_done + 1'b1;
     end
   end
+
+  // Burst array empty
+  assign bursts_empty = bursts_pushed == bursts_done;
 
   assign marker_head = markers[marker_read];
   assign marker_due = marker_count != '0 && marker_head.seq == bursts_done;

@@ -16,13 +16,7 @@ module shr_topp_buffer_store
     output logic  beat_landed,   // a landed beat waits at the read pointer
     output logic  read_blocked,  // the landing write holds the read pointer's bank
     output data_t read_data,     // the cycle after the read
-    output resp_t read_resp,
-
-    // Watched by the checker
-    output logic [FIFO_COUNT_W-1:0] landed_count,
-    output logic [             1:0] bank_write,
-    output logic [             1:0] bank_read,
-    output logic [             1:0] bank_enable
+    output resp_t read_resp
 );
 
   localparam int unsigned BANKS = 2;  // even and odd beats
@@ -31,6 +25,7 @@ module shr_topp_buffer_store
 
   logic [POINTER_W-1:0] write_pointer;
   logic [POINTER_W-1:0] read_pointer;
+  logic [FIFO_COUNT_W-1:0] landed_count;
   logic [FIFO_COUNT_W-1:0] landed_next;
 
   // POINTERS
@@ -62,6 +57,9 @@ module shr_topp_buffer_store
 
   // BANKS
   // Beat n of the FIFO is word n / 2 of bank n mod 2.
+  logic  [BANKS-1:0] bank_write;
+  logic  [BANKS-1:0] bank_read;
+  logic  [BANKS-1:0] bank_enable;
   data_t [BANKS-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank

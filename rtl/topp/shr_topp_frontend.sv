@@ -130,7 +130,7 @@ module shr_topp_frontend
   logic units_idle;
   logic fetch_allowed;
   logic fetch_issue;
-  logic beat_take;
+  logic desc_beat_valid;
   logic beat_error;
   logic beat_check;
   logic beat_drop;
@@ -138,7 +138,6 @@ module shr_topp_frontend
   logic comp_fatal;
   logic halt_done;
   logic halt_drained;
-  logic flush;
   logic take;
   logic comp_slot_free;
   logic dispatch_free;
@@ -151,16 +150,10 @@ module shr_topp_frontend
   logic write_beat;
   logic wake;
 
-  // PPROT and the tag echoed in a result are not used here. The check-stage
-  // count, the answer pointer and the tracker count are read only by the bound
-  // checker, and the fatal event stays inside the halt control.
+  // PPROT and the tag echoed in a result are not used here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] unused_pprot;
   job_t unused_result_job;
-  logic [1:0] check_count;
-  job_t job_retire;
-  logic fatal_event;
-  logic [RECORD_COUNT_W-1:0] tracked_count;
   assign unused_pprot = apb_pprot;
   assign unused_result_job = write_result.job;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -238,9 +231,10 @@ module shr_topp_frontend
   // are taken during the drain, and a completion error discards them.
   assign desc_fatal = beat_error;
   assign comp_fatal = record_b && record_b_resp != RESP_OKAY;
-  assign flush = comp_fatal;
   assign halt_drained = jobs_count == '0 && records_unanswered == '0 && desc_used == '0;
 
+  // The halt control's fatal pulse is not needed here.
+  /* verilator lint_off PINCONNECTEMPTY */
   shr_halt_control #(
       .INDEX_W(RING_W)
   ) u_halt (
@@ -255,15 +249,16 @@ module shr_topp_frontend
       .comp_index      (comp_tail),
       .ctrl_enable     (ctrl_enable),
       .halt_state      (halt_state),
-      .fatal_event     (fatal_event),
+      .fatal_event     (),
       .halt_done       (halt_done),
       .fatal_completion(fatal_completion),
       .fatal_index     (fatal_index)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) prefetch_discarded <= 1'b0;
-    else if (flush) prefetch_discarded <= 1'b1;
+    else if (comp_fatal) prefetch_discarded <= 1'b1;
     else if (halt_done) prefetch_discarded <= 1'b0;
   end
 
@@ -282,7 +277,7 @@ module shr_topp_frontend
       .write_data   (apb_pwdata),
       .take         (take),
       .fetch_issue  (fetch_issue),
-      .beat_take    (beat_take),
+      .beat_take    (desc_beat_valid),
       .restart      (halt_done),
       .base         (desc_base),
       .size         (desc_size),
@@ -341,103 +336,23 @@ module shr_topp_frontend
   );
 
   // ERROR EVENTS
-  // Read errors are registered first and their addresses formed a cycle
-  // later: a descriptor's from its ring index, a logits burst's from its job's
-  // row and first beat. When events meet, the descriptor read wins, then the
-  // logits read and the completion write.
-  logic desc_err_valid_q;
-  resp_t desc_err_resp_q;
-  ring_index_t desc_err_index_q;
-  logic logits_err_valid_q;
-  err_event_t logits_err_q;
-  addr_t logits_err_row_q;
-  err_info_t desc_err;
-  err_info_t logits_err;
-  err_info_t comp_err;
-  logic err_event_valid;
-  err_info_t err_event;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_err_valid_q   <= 1'b0;
-      logits_err_valid_q <= 1'b0;
-    end else begin
-      desc_err_valid_q   <= beat_error;
-      logits_err_valid_q <= buffer_fe_err_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_error) begin
-      desc_err_resp_q  <= buffer_fe_desc.resp;
-      desc_err_index_q <= desc_arrive;
-    end
-    if (buffer_fe_err_valid) begin
-      logits_err_q <= buffer_fe_err;
-      logits_err_row_q <= job_params[buffer_fe_err.job].row;
-    end
-  end
-
-  always_comb begin
-    desc_err = '{
-        write: 1'b0,
-        resp: desc_err_resp_q,
-        job: '0,
-        source: SOURCE_DESCRIPTOR,
-        addr: {
-        desc_base
-        ,
-        {RING_BASE_LSB{1'b0}}
-        } + {
-        {(ADDR_W - RING_W - RING_BASE_LSB) {1'b0}}
-        ,
-        desc_err_index_q
-        ,
-        {RING_BASE_LSB{1'b0}}
-        }
-    };
-    logits_err = '{
-        write: 1'b0,
-        resp: logits_err_q.resp,
-        job: logits_err_q.job,
-        source: SOURCE_LOGITS,
-        addr:
-        logits_err_row_q
-        + {
-        {(ADDR_W - BEAT_W - RING_BASE_LSB) {1'b0}}
-        ,
-        logits_err_q.beat
-        ,
-        {RING_BASE_LSB{1'b0}}
-        }
-    };
-    comp_err = '{
-        write: 1'b1,
-        resp: record_b_resp,
-        job: record_b_tag.job,
-        source: SOURCE_COMPLETION,
-        addr: record_b_tag.addr
-    };
-
-    err_event_valid = 1'b1;
-    if (desc_err_valid_q) err_event = desc_err;
-    else if (logits_err_valid_q) err_event = logits_err;
-    else begin
-      err_event_valid = comp_fatal;
-      err_event = comp_err;
-    end
-  end
-
-  shr_err_capture #(
-      .WIDTH($bits(err_info_t))
-  ) u_err_capture (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .event_valid  (err_event_valid),
-      .event_info   (err_event),
-      .clear        (write_err_info),
-      .capture_valid(err_valid),
-      .capture_info (err_capture)
+  shr_topp_frontend_errors u_errors (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .desc_error        (beat_error),
+      .desc_resp         (buffer_fe_desc.resp),
+      .desc_index        (desc_arrive),
+      .desc_base         (desc_base),
+      .logits_error_valid(buffer_fe_err_valid),
+      .logits_error      (buffer_fe_err),
+      .logits_row        (job_params[buffer_fe_err.job].row),
+      .comp_error        (comp_fatal),
+      .comp_resp         (record_b_resp),
+      .comp_job          (record_b_tag.job),
+      .comp_addr         (record_b_tag.addr),
+      .clear             (write_err_info),
+      .capture_valid     (err_valid),
+      .capture_info      (err_capture)
   );
 
   // PERFORMANCE COUNTERS
@@ -470,11 +385,12 @@ module shr_topp_frontend
   assign fetch_allowed = ctrl_enable && halt_state == HALT_RUN && desc_fetch_pending &&
       desc_used < DESC_COUNT_W'(DESC_BUFFER) && awake && awake_settled;
   assign fetch_issue = fetch_allowed && (!fe_reader_desc_valid || reader_fe_desc_ready);
-  assign beat_take = buffer_fe_desc_valid;
-  assign beat_error = beat_take && buffer_fe_desc.resp != RESP_OKAY;
-  assign beat_check = beat_take && !beat_error && halt_state == HALT_RUN;
-  assign beat_drop = beat_take && !beat_check;
-  assign desc_inflight_next = desc_inflight + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(beat_take);
+  assign desc_beat_valid = buffer_fe_desc_valid;
+  assign beat_error = desc_beat_valid && buffer_fe_desc.resp != RESP_OKAY;
+  assign beat_check = desc_beat_valid && !beat_error && halt_state == HALT_RUN;
+  assign beat_drop = desc_beat_valid && !beat_check;
+  assign desc_inflight_next = desc_inflight + DESC_COUNT_W'(fetch_issue) -
+      DESC_COUNT_W'(desc_beat_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,7 +402,7 @@ module shr_topp_frontend
       desc_inflight <= desc_inflight_next;
 
       // a completion error discards the check stages and the buffer
-      if (flush) desc_used <= desc_inflight_next;
+      if (comp_fatal) desc_used <= desc_inflight_next;
       else
         desc_used <= desc_used + DESC_COUNT_W'(fetch_issue) - DESC_COUNT_W'(take) -
             DESC_COUNT_W'(beat_drop);
@@ -501,13 +417,12 @@ module shr_topp_frontend
   shr_topp_frontend_check u_check (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (comp_fatal),
       .beat_valid   (beat_check),
       .beat_data    (buffer_fe_desc.data),
       .beat_index   (desc_arrive),
       .checked_valid(checked_valid),
-      .checked      (checked),
-      .check_count  (check_count)
+      .checked      (checked)
   );
 
   // DESCRIPTOR BUFFER
@@ -516,7 +431,7 @@ module shr_topp_frontend
       held_count <= '0;
       held_read  <= '0;
       held_write <= '0;
-    end else if (flush) begin
+    end else if (comp_fatal) begin
       held_count <= '0;
       held_read  <= '0;
       held_write <= '0;
@@ -568,6 +483,8 @@ module shr_topp_frontend
   assign dispatch_consider = dispatch_free && jobs_undispatched != '0;
   assign record_issue = jobs_unwritten != '0 && job_done[job_write] && record_ready;
 
+  // Only the bound checker reads the retire pointer.
+  /* verilator lint_off PINCONNECTEMPTY */
   shr_job_pointers #(
       .JOBS          (JOBS),
       .TAG_W         (JOB_W),
@@ -584,12 +501,13 @@ module shr_topp_frontend
       .job_alloc         (job_alloc),
       .job_dispatch      (job_dispatch),
       .job_write         (job_write),
-      .job_retire        (job_retire),
+      .job_retire        (),
       .jobs_count        (jobs_count),
       .jobs_undispatched (jobs_undispatched),
       .jobs_unwritten    (jobs_unwritten),
       .records_unanswered(records_unanswered)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -672,7 +590,7 @@ module shr_topp_frontend
 
   always_comb begin
     record_data = record_common;
-    record_data[RECORD_PASS_LSB+:3] = write_result.passes;
+    record_data[RECORD_PASS_LSB+:PASS_COUNT_W] = write_result.passes;
     record_data[RECORD_SKIPPED_BIT] = write_result.skipped;
   end
 
@@ -712,8 +630,7 @@ module shr_topp_frontend
       .answer_valid (record_b),
       .answer_resp  (record_b_resp),
       .answer_tag   (record_b_tag),
-      .write_beat   (write_beat),
-      .tracked_count(tracked_count)
+      .write_beat   (write_beat)
   );
 
   // CLOCK ENABLES

@@ -3,15 +3,14 @@ module shr_topp_frontend_check
   import shr_topp_pkg::*;
   import shr_topp_frontend_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                flush,
-    input  logic                beat_valid,
-    input  data_t               beat_data,
-    input  ring_index_t         beat_index,
-    output logic                checked_valid,
-    output desc_checked_t       checked,
-    output logic          [1:0] check_count
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          flush,
+    input  logic          beat_valid,
+    input  data_t         beat_data,
+    input  ring_index_t   beat_index,
+    output logic          checked_valid,
+    output desc_checked_t checked
 );
 
   localparam int unsigned DESC_WORD_W = 32;
@@ -41,7 +40,7 @@ module shr_topp_frontend_check
 
   always_comb begin
     beat_fields.opcode = beat_words[0][OPCODE_W-1:0];
-    beat_fields.irq    = beat_words[0][9];
+    beat_fields.irq    = beat_words[0][DESC_IRQ_BIT];
     beat_fields.cookie = beat_words[1];
     beat_fields.row    = {beat_words[3][ADDR_W-33:0], beat_words[2]};
     beat_fields.length = beat_words[4][LENGTH_W-1:0];
@@ -105,8 +104,5 @@ module shr_topp_frontend_check
   always_ff @(posedge clk) begin
     if (valid_s1) checked <= next_checked;
   end
-
-  // The descriptor credit keeps at most two descriptors in these stages.
-  assign check_count = 2'(valid_s1) + 2'(checked_valid);
 
 endmodule

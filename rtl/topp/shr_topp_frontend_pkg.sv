@@ -40,6 +40,7 @@ package shr_topp_frontend_pkg;
 
   // DESCRIPTOR FIELDS
   localparam int unsigned OPCODE_W = 4;
+  localparam int unsigned DESC_IRQ_BIT = 9;  // in word 0
   localparam int unsigned ROW_ALIGN_W = 6;
   localparam int unsigned FP32_EXP_LSB = 23;
   localparam int unsigned FP32_EXP_W = 8;

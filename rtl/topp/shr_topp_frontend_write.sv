@@ -27,16 +27,15 @@ module shr_topp_frontend_write
     output logic               m_axi_bready,
 
     // RECORDS
-    input  logic                             units_awake,
-    input  logic                             record_issue,
-    output logic                             record_ready,
-    input  record_tag_t                      record_tag,
-    input  data_t                            record_data,
-    output logic                             answer_valid,
-    output resp_t                            answer_resp,
-    output record_tag_t                      answer_tag,
-    output logic                             write_beat,
-    output logic        [RECORD_COUNT_W-1:0] tracked_count
+    input  logic        units_awake,
+    input  logic        record_issue,
+    output logic        record_ready,
+    input  record_tag_t record_tag,
+    input  data_t       record_data,
+    output logic        answer_valid,
+    output resp_t       answer_resp,
+    output record_tag_t answer_tag,
+    output logic        write_beat
 );
 
   localparam logic [2:0] BEAT_SIZE = 3'd6;  // 64 bytes
@@ -103,6 +102,8 @@ module shr_topp_frontend_write
   assign answer_valid = m_axi_bvalid && m_axi_bready;
   assign answer_resp  = m_axi_bresp;
 
+  // The tracker's count is left to the bound checker.
+  /* verilator lint_off PINCONNECTEMPTY */
   shr_fifo #(
       .WIDTH($bits(record_tag_t)),
       .DEPTH(RECORDS_OPEN)
@@ -115,8 +116,9 @@ module shr_topp_frontend_write
       .pop_valid (track_valid),
       .pop_ready (answer_valid),
       .pop_data  (answer_tag),
-      .count     (tracked_count)
+      .count     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // A response with nothing tracked breaks the protocol. The tracker ignores
   // its pop, and the bound checker flags it.

@@ -38,6 +38,19 @@ module shr_topp_reader_sweep
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BURST_LEN_W-1:0] burst_len_t;
 
+  typedef struct packed {
+    logic last;  // the burst ends the row
+    burst_len_t length;
+  } burst_size_t;
+
+  // A burst is min(left, room) beats, room running to the next 512-byte boundary, and it ends
+  // the row when the beats left fit.
+  function automatic burst_size_t burst_size(input count_t left, input burst_len_t room);
+    logic fits;
+    fits = left[COUNT_W-1:BURST_LEN_W] == '0 && left[BURST_LEN_W-1:0] <= room;
+    return '{last: fits, length: fits ? left[BURST_LEN_W-1:0] : room};
+  endfunction
+
   function automatic pass_e next_pass(input pass_e pass);
     case (pass)
       PASS_MAX: return PASS_COARSE;
@@ -98,15 +111,12 @@ module shr_topp_reader_sweep
   end
 
   // First burst of a sweep, up to the first 512-byte boundary
-  burst_len_t waiting_room;
-  logic waiting_first_last;
-  burst_len_t waiting_first_len;
+  burst_len_t  waiting_room;
+  burst_size_t waiting_first;
 
   assign waiting_room = burst_len_t'(BURST_BEATS) -
       burst_len_t'(waiting_row[LINE_SHIFT-1:BEAT_SHIFT]);
-  assign waiting_first_last = waiting_beats[COUNT_W-1:BURST_LEN_W] == '0 &&
-      waiting_beats[BURST_LEN_W-1:0] <= waiting_room;
-  assign waiting_first_len = waiting_first_last ? waiting_beats[BURST_LEN_W-1:0] : waiting_room;
+  assign waiting_first = burst_size(waiting_beats, waiting_room);
 
   // ACTIVE JOB
   logic active_valid;
@@ -177,8 +187,8 @@ module shr_topp_reader_sweep
       active_row <= waiting_row;
       active_beats <= waiting_beats;
       active_mask <= waiting_mask;
-      active_first_len <= waiting_first_len;
-      active_first_last <= waiting_first_last;
+      active_first_len <= waiting_first.length;
+      active_first_last <= waiting_first.last;
     end
   end
 
@@ -186,22 +196,18 @@ module shr_topp_reader_sweep
   // Every burst after the first of a sweep starts on a 512-byte boundary, so the next address is
   // the following line and only the beat count needs a subtract.
   count_t following_left;
-  logic following_last;
-  burst_len_t following_len;
+  burst_size_t following;
 
   assign following_left = burst_left - count_t'(burst_len);
-  assign following_last = following_left[COUNT_W-1:BURST_LEN_W] == '0 &&
-      following_left[BURST_LEN_W-1:0] <= burst_len_t'(BURST_BEATS);
-  assign following_len = following_last ? following_left[BURST_LEN_W-1:0] :
-      burst_len_t'(BURST_BEATS);
+  assign following = burst_size(following_left, burst_len_t'(BURST_BEATS));
 
   always_ff @(posedge clk) begin
     if (promote) begin
       burst_addr <= waiting_row;
       burst_beat <= '0;
       burst_left <= waiting_beats;
-      burst_len  <= waiting_first_len;
-      burst_last <= waiting_first_last;
+      burst_len  <= waiting_first.length;
+      burst_last <= waiting_first.last;
     end else if (burst_taken && burst_last) begin
       burst_addr <= active_row;
       burst_beat <= '0;
@@ -212,8 +218,8 @@ module shr_topp_reader_sweep
       burst_addr <= {burst_addr[ADDR_W-1:LINE_SHIFT] + LINE_W'(1), LINE_SHIFT'(0)};
       burst_beat <= burst_beat + beat_t'(burst_len);
       burst_left <= following_left;
-      burst_len  <= following_len;
-      burst_last <= following_last;
+      burst_len  <= following.length;
+      burst_last <= following.last;
     end
   end
 
@@ -239,10 +245,6 @@ module shr_topp_reader_sweep
       issue_entry.status = active_status;
     end
   end
-
-  // Scale, p and draw are for the datapath units.
-  logic unused_job_fields;
-  assign unused_job_fields = ^{fe_reader_job.scale, fe_reader_job.top_p, fe_reader_job.draw};
 
   assign issue_beats = burst_len;
   assign issue_addr = burst_addr;

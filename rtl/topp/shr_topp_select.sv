@@ -38,17 +38,14 @@ module shr_topp_select
     output logic select_fe_idle
 );
 
-  localparam int unsigned DRAW_W = 32;
   localparam int unsigned TOP_P_FRACTION_W = P_W - 1;
   localparam int unsigned OPERAND_W = DRAW_W;
   localparam int unsigned PRODUCT_W = SUM_W + OPERAND_W;
   localparam int unsigned PREFIX_W = WEIGHT_W + LANE_W;
   localparam int unsigned MARKER_DELAY = 3;  // prefix stages and one; see END MARKERS
-  localparam logic [2:0] PASSES_GREEDY = 3'd1;
-  localparam logic [2:0] PASSES_SAMPLE = 3'd4;
+  localparam pass_count_t PASSES_GREEDY = PASS_COUNT_W'(1);
+  localparam pass_count_t PASSES_SAMPLE = PASS_COUNT_W'(4);
   localparam logic [TOP_P_FRACTION_W-1:0] ROUND_UP = '1;
-
-  typedef logic [DRAW_W-1:0] draw_t;
 
   typedef enum logic {
     USE_TARGET = 1'b0,
@@ -79,12 +76,23 @@ module shr_topp_select
   logic [JOBS-1:0] job_skipped;
   sum_t [JOBS-1:0] job_remainder;  // r
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_greedy <= '0;
+    end else begin
+      for (int tag = 0; tag < JOBS; tag++) begin
+        if (fe_units_job_valid && fe_units_job.job == job_t'(tag)) begin
+          job_greedy[tag] <= fe_units_job.greedy;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int tag = 0; tag < JOBS; tag++) begin
       if (fe_units_job_valid && fe_units_job.job == job_t'(tag)) begin
-        job_top_p[tag]  <= fe_units_job.top_p;
-        job_draw[tag]   <= fe_units_job.draw;
-        job_greedy[tag] <= fe_units_job.greedy;
+        job_top_p[tag] <= fe_units_job.top_p;
+        job_draw[tag]  <= fe_units_job.draw;
       end
       if (hist_select_nucleus_valid && hist_select_nucleus.job == job_t'(tag)) begin
         job_key_limit[tag] <= hist_select_nucleus.key_limit;
@@ -387,7 +395,7 @@ module shr_topp_select
     result.job = marker.job;
     if (marker.status != STATUS_OK) begin
       result.status  = marker.status;
-      result.passes  = marker.ran ? {1'b0, marker.pass} + 3'd1 : 3'd0;
+      result.passes  = marker.ran ? PASS_COUNT_W'(marker.pass) + 1'b1 : '0;
       result.skipped = marker.skipped;
     end else if (job_greedy[marker.job]) begin
       result.passes  = PASSES_GREEDY;
@@ -429,17 +437,5 @@ module shr_topp_select
           !select_stream_cut_valid && !select_fe_result_valid;
     end
   end
-
-  // Fields the selector has no use for.
-  logic unused_select_inputs;
-  assign unused_select_inputs = ^{
-    fe_units_job.status,
-    fe_units_job.row,
-    fe_units_job.length,
-    fe_units_job.scale,
-    lanes_select_beat.first,
-    lanes_select_beat.job_end,
-    mul_out_product[TOP_P_FRACTION_W-1:0]
-  };
 
 endmodule
