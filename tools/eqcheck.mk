@@ -5,11 +5,13 @@
 # then the synthesis stages, which name the Liberty cells, cannot be read as
 # hints. The checker reads no symbolic link and no input in its own folder, so
 # each unit runs in a real folder of its own with the inputs in sub-folders.
-# The quantizer's units run as kvq_<unit>, with its file list and macro.
+# The quantizer's units run as kvq_<unit>, with its file list and macro, and
+# the sampler's as topp_<unit>, with its own file lists and macros.
 EQ := eqcheck
 EQ_DIR := $(BUILD)/eqcheck
 EQ_UNITS := frontend topk walker axi softmax output mul_array
 KVQ_EQ_UNITS := $(addprefix kvq_,frontend reader buffer quant writer)
+TOPP_EQ_UNITS := $(addprefix topp_,frontend reader buffer lanes hist select)
 EQ_THREADS ?= 4
 EQ_WALL_S ?= 3600
 EQ_RSS_GB ?= 6
@@ -26,9 +28,10 @@ eq_parameters = $(if $(filter pnr_%,$(1)),$(PNR_PARAMETERS_$(call eq_unit,$(1)))
 eq_parameter_file = $(if $(filter pnr_%,$(1)),$(BUILD)/synth/$(1)/parameters.txt)
 eq_routed_folder = $(if $(PNR_PARAMETERS_$(1)),pnr_$(1),$(1))
 
-# Libraries of a unit, of a reduced build or of a block's top (attn or kvq).
-eq_libs = $(if $(filter kvq kvq_%,$(call eq_unit,$(1))),$(KVQ_SYNTH_LIBS),$(SYNTH_LIBS))
-eq_macro_libs = $(foreach lib,$(call eq_libs,$(1)),$(if $(findstring /fakeram7_,$(lib)),$(lib)))
+# Libraries of a unit, of a reduced build or of a block's top (attn, kvq or
+# topp).
+eq_libs = $(if $(filter kvq kvq_%,$(call eq_unit,$(1))),$(KVQ_SYNTH_LIBS),$(if $(filter topp topp_%,$(call eq_unit,$(1))),$(TOPP_SYNTH_LIBS),$(SYNTH_LIBS)))
+eq_macro_libs = $(foreach lib,$(call eq_libs,$(1)),$(if $(or $(findstring /fakeram7_,$(lib)),$(findstring /fakeregfile_,$(lib))),$(lib)))
 
 # Fill, tap and decap cells have no logic; the layout adds them.
 EQ_PHYSICAL_CELLS := FILLER* TAPCELL* DECAP*
@@ -75,7 +78,7 @@ import json, re, sys
 report = json.load(open(sys.argv[1]))
 if report.get("end") != "pass" or report.get("verdict") != "EQUIVALENT":
     sys.exit("report does not say pass: " + sys.argv[1])
-cell = re.compile(r"^\s*(\w+_ASAP7_75t_[RLS]|fakeram7_\w+)\s")
+cell = re.compile(r"^\s*(\w+_ASAP7_75t_[RLS]|fakeram7_\w+|fakeregfile_\w+)\s")
 cells = sum(1 for line in open(sys.argv[4]) if cell.match(line))
 used = report["resources"]
 counted = report["counted"]
@@ -86,13 +89,15 @@ endef
 export EQ_SUMMARY := $(EQ_SUMMARY_SCRIPT)
 
 .PHONY: eqcheck eqcheck-routed eqcheck-top eqcheck-summary
-.PHONY: eqcheck-kvq eqcheck-routed-kvq
+.PHONY: eqcheck-kvq eqcheck-routed-kvq eqcheck-topp eqcheck-routed-topp
 .PRECIOUS: $(EQ_DIR)/%/synth.pass $(EQ_DIR)/%/ref/ref.v $(EQ_DIR)/%/synth/netlist.v
 
 eqcheck: $(addprefix eqcheck-unit-,$(EQ_UNITS))
 eqcheck-routed: $(addprefix eqcheck-routed-unit-,$(EQ_UNITS))
 eqcheck-kvq: $(addprefix eqcheck-unit-,$(KVQ_EQ_UNITS))
 eqcheck-routed-kvq: $(addprefix eqcheck-routed-unit-,$(KVQ_EQ_UNITS))
+eqcheck-topp: $(addprefix eqcheck-unit-,$(TOPP_EQ_UNITS))
+eqcheck-routed-topp: $(addprefix eqcheck-routed-unit-,$(TOPP_EQ_UNITS))
 
 eqcheck-unit-%: $(EQ_DIR)/%/synth.pass
 	@:
@@ -144,13 +149,15 @@ eqcheck-routed-unit-%: $(EQ_DIR)/$$(call eq_routed_folder,$$*)/ref/ref.v $(EQ_DI
 # paired with each, which free registers do not give and the reference's cell
 # names do not allow. The rule is off for these jobs alone, so the checker
 # does not look for pulses on the unit clocks.
-.PHONY: eqcheck-top eqcheck-top-kvq
+.PHONY: eqcheck-top eqcheck-top-kvq eqcheck-top-topp
 eqcheck-top: $(EQ_DIR)/top/top.pass
 	@:
 eqcheck-top-kvq: $(EQ_DIR)/top_kvq/top.pass
 	@:
+eqcheck-top-topp: $(EQ_DIR)/top_topp/top.pass
+	@:
 
-# eq_top_rules: block (attn or kvq), folder, file list, unit boxes, RTL inputs
+# eq_top_rules: block (attn, kvq or topp), folder, file list, unit boxes, RTL inputs
 define eq_top_rules
 $(2)/ref/ref.v: $(EQ_SYNTH_INPUTS) $(5)
 	@mkdir -p $$(@D)
@@ -172,3 +179,4 @@ $(2)/top.pass: $(2)/ref/ref.v $(2)/synth/netlist.v tools/eqcheck.mk
 endef
 $(eval $(call eq_top_rules,attn,$(EQ_DIR)/top,$(RTL_F),$(addprefix shr_,$(EQ_UNITS)),$(SYNTH_INPUTS)))
 $(eval $(call eq_top_rules,kvq,$(EQ_DIR)/top_kvq,$(KVQ_F),$(addprefix shr_,$(KVQ_EQ_UNITS)),$(KVQ_SYNTH_INPUTS)))
+$(eval $(call eq_top_rules,topp,$(EQ_DIR)/top_topp,$(TOPP_F),$(addprefix shr_,$(TOPP_EQ_UNITS)),$(TOPP_SYNTH_INPUTS)))

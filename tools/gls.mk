@@ -103,3 +103,46 @@ gls-kvq-reset-rtl:
 	@$(SIM) $(SIM_FLAGS) $(KVQ_GLS_RESET_OPTIONS) -f $(KVQ_F) -f $(MACROS_F) dv/gls/tb_shr_gls_reset.sv \
 	  --top tb_shr_gls_reset > $(GLS_DIR)/kvq_reset_rtl.log 2>&1; \
 	$(call gls_result,$(GLS_DIR)/kvq_reset_rtl.log,gls-reset)
+
+# THE SAMPLER
+# The netlist of synth-topp in the same runs. Its tests read no counter of a
+# bound checker, so the testbench needs nothing beside its own sources. The
+# smoke run must also print the same result and cover-point lines as the RTL
+# run of topp-smoke.
+TOPP_GLS_NETLIST ?= $(BUILD)/synth/shr_topp/shr_topp.v
+TOPP_GLS_DESIGN = $(TOPP_GLS_NETLIST) $(addprefix -v ,$(GLS_CELLS)) -f $(MACROS_F)
+TOPP_GLS_SMOKE_SEED = $(call shr_test_seed,$(filter smoke:%,$(TOPP_TEST_SEEDS)))
+TOPP_GLS_RESET_OPTIONS := -D GLS_TOP=shr_topp -G AXI_ID_W=7 -G "ID_VALUE=32'h5348_5450" \
+  -G "VERSION_VALUE=32'h0000_0009"
+
+.PHONY: gls-topp-smoke gls-topp-reset gls-topp-reset-rtl
+
+gls-topp-smoke: topp-smoke
+	@test -f $(TOPP_GLS_NETLIST) || { echo "no netlist: $(TOPP_GLS_NETLIST) (make synth-topp)"; exit 1; }
+	@test -n "$(TOPP_GLS_SMOKE_SEED)" || { echo "no seed for the smoke test"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@start=$$(date +%s); \
+	$(SIM) $(GLS_FLAGS) $(TOPP_GLS_DESIGN) -f $(TOPP_TB_F) --top tb_shr_topp --seed $(TOPP_GLS_SMOKE_SEED) \
+	  +TEST=smoke +SEED=$(TOPP_GLS_SMOKE_SEED) > $(GLS_DIR)/topp_smoke.log 2>&1; \
+	status=$$?; echo "run time $$(( $$(date +%s) - start )) s"; (exit $$status); \
+	$(call gls_result,$(GLS_DIR)/topp_smoke.log,topp-smoke)
+	@grep -e '^topp-smoke: ' -e '^smoke: ' -e '^cover ' $(TOPP_TB_BUILD)/smoke.log > $(GLS_DIR)/topp_smoke_rtl.txt
+	@grep -e '^topp-smoke: ' -e '^smoke: ' -e '^cover ' $(GLS_DIR)/topp_smoke.log > $(GLS_DIR)/topp_smoke_netlist.txt
+	@diff $(GLS_DIR)/topp_smoke_rtl.txt $(GLS_DIR)/topp_smoke_netlist.txt \
+	  || { echo "topp-smoke: the netlist run differs from the RTL run"; exit 1; }
+	@echo "topp-smoke: $$(grep -c '^cover ' $(GLS_DIR)/topp_smoke_netlist.txt) cover-point lines as in the RTL run"
+
+gls-topp-reset:
+	@test -f $(TOPP_GLS_NETLIST) || { echo "no netlist: $(TOPP_GLS_NETLIST) (make synth-topp)"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@start=$$(date +%s); \
+	$(SIM) $(GLS_FLAGS) $(TOPP_GLS_RESET_OPTIONS) rtl/common/shr_pkg.sv $(TOPP_GLS_DESIGN) dv/gls/tb_shr_gls_reset.sv \
+	  --top tb_shr_gls_reset > $(GLS_DIR)/topp_reset.log 2>&1; \
+	status=$$?; echo "run time $$(( $$(date +%s) - start )) s"; (exit $$status); \
+	$(call gls_result,$(GLS_DIR)/topp_reset.log,gls-reset)
+
+gls-topp-reset-rtl:
+	@mkdir -p $(GLS_DIR)
+	@$(SIM) $(SIM_FLAGS) $(TOPP_GLS_RESET_OPTIONS) -f $(TOPP_F) -f $(MACROS_F) \
+	  dv/gls/tb_shr_gls_reset.sv --top tb_shr_gls_reset > $(GLS_DIR)/topp_reset_rtl.log 2>&1; \
+	$(call gls_result,$(GLS_DIR)/topp_reset_rtl.log,gls-reset)

@@ -1,18 +1,22 @@
 # LAYOUT
 # Each unit runs the stock OpenROAD flow with laypnr in place of openroad and
 # the unit netlist of synthesis, from one config and the design's SDC. The
-# quantizer's units run as kvq_<unit> beside the engine's.
+# quantizer's units run as kvq_<unit> and the sampler's as topp_<unit> beside
+# the engine's.
 PNR_EXE ?= $(shell command -v laypnr)
 PNR_CORES ?= 4
 PNR_UNITS ?= frontend topk walker axi softmax output mul_array
 KVQ_PNR_UNITS ?= frontend reader buffer quant writer
 KVQ_PNR_RUNS := $(addprefix kvq_,$(KVQ_PNR_UNITS))
+TOPP_PNR_UNITS ?= lanes hist buffer select frontend reader
+TOPP_PNR_RUNS := $(addprefix topp_,$(TOPP_PNR_UNITS))
 PNR_CONFIG := syn/pnr/config.mk
-PNR_INPUTS := $(PNR_CONFIG) syn/pnr/reset_tree.tcl syn/pnr/unit_report.tcl syn/shr_attn.sdc tools/pnr.mk
+PNR_INPUTS := $(PNR_CONFIG) syn/pnr/reset_tree.tcl syn/pnr/unit_report.tcl syn/pnr/topp_hist_macros.tcl \
+  syn/shr_attn.sdc tools/pnr.mk
 PNR_REPORT := python3 syn/pnr/pnr_report.py --build $(BUILD)/pnr
 
-.PHONY: pnr pnr-report pnr-kvq pnr-report-kvq FORCE
-.PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-kvq-,$(KVQ_PNR_UNITS))
+.PHONY: pnr pnr-report pnr-kvq pnr-report-kvq pnr-topp pnr-report-topp FORCE
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-kvq-,$(KVQ_PNR_UNITS)) $(addprefix pnr-topp-,$(TOPP_PNR_UNITS))
 .PRECIOUS: $(BUILD)/pnr/%/flow.done $(BUILD)/synth/pnr_%/summary.txt
 
 pnr: $(addprefix $(BUILD)/pnr/,$(addsuffix /flow.done,$(PNR_UNITS)))
@@ -32,6 +36,15 @@ pnr-report-kvq:
 
 $(addprefix pnr-kvq-,$(KVQ_PNR_UNITS)): pnr-kvq-%: $(BUILD)/pnr/kvq_%/flow.done
 	$(PNR_REPORT) kvq_$*
+
+pnr-topp: $(addprefix $(BUILD)/pnr/,$(addsuffix /flow.done,$(TOPP_PNR_RUNS)))
+	$(PNR_REPORT) $(TOPP_PNR_RUNS)
+
+pnr-report-topp:
+	$(PNR_REPORT) $(TOPP_PNR_RUNS)
+
+$(addprefix pnr-topp-,$(TOPP_PNR_UNITS)): pnr-topp-%: $(BUILD)/pnr/topp_%/flow.done
+	$(PNR_REPORT) topp_$*
 
 # REDUCED UNITS
 # A unit too large for the flow on the build machine can be laid out at a

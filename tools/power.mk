@@ -43,7 +43,8 @@ POWER_REPORTS := $(foreach unit,$(POWER_UNITS),$(foreach name,$(POWER_NAMES),$(P
 $(BUILD)/synth/shr_attn/shr_attn.v: $(BUILD)/synth/shr_attn/summary.txt ;
 
 # power_window_rules: folder, variable of the windows, testbench top, its
-# sources, seed, RTL and testbench inputs
+# sources, seed, RTL and testbench inputs, and the prefix of the closing
+# line's name if the testbench prints one
 # Each window is a run of the standard job that must pass.
 define power_window_rules
 $(addprefix $(1)/,$(addsuffix .vcd,$(call power_names,$($(2))))): $(1)/%.vcd: $(6)
@@ -51,7 +52,7 @@ $(addprefix $(1)/,$(addsuffix .vcd,$(call power_names,$($(2))))): $(1)/%.vcd: $(
 	$(SIM) $(SIM_FLAGS) $(4) --top $(3) --seed $(5) +TEST=standard \
 	  +SEED=$(5) +VCD=$$@ +VCD_DEPTH=0 +vcd_arrays $$(call power_plusargs,$$*,$(2)) > $(1)/$$*.log 2>&1 \
 	  || { rm -f $$@; tail -20 $(1)/$$*.log; exit 1; }
-	@grep -q "^standard: [0-9]* passed, 0 failed$$$$" $(1)/$$*.log \
+	@grep -q "^$(7)standard: [0-9]* passed, 0 failed$$$$" $(1)/$$*.log \
 	  || { rm -f $$@; echo "standard job failed: $(1)/$$*.log"; exit 1; }
 	@test -s $$@ || { echo "the window was never reached: no $$@"; exit 1; }
 endef
@@ -74,7 +75,7 @@ $(1)/$(2)/%.vcd: $(1)/%.vcd $(1)/$(2)/$(3).v tools/power_vcd.py
 	  > $$(@:.vcd=_map.log) 2>&1 || { rm -f $$@; cat $$(@:.vcd=_map.log); exit 1; }
 
 $(1)/$(2)/%.rpt: $(1)/$(2)/%.vcd tools/power.tcl $(SYNTH_SDC)
-	POWER_LIBS="$(if $(filter shr_kvq_%,$(3)),$(KVQ_SYNTH_LIBS),$(SYNTH_LIBS))" \
+	POWER_LIBS="$(if $(filter shr_kvq_%,$(3)),$(KVQ_SYNTH_LIBS),$(if $(filter shr_topp_%,$(3)),$(TOPP_SYNTH_LIBS),$(SYNTH_LIBS)))" \
 	  POWER_NETLIST=$(1)/$(2)/$(3).v POWER_TOP=$(3) \
 	  POWER_SDC=$(SYNTH_SDC) POWER_SCOPE=$(5)/dut/u_$(2) POWER_VCD=$$< \
 	  POWER_WINDOW=$$* POWER_UNIT=u_$(2) POWER_CLOCK_STOPPED=$$(call power_stopped,$$*,$(2)) \
@@ -134,4 +135,54 @@ $(KVQ_POWER_BUILD)/power.rpt: $(KVQ_POWER_REPORTS) syn/power_sum.py
 	@mv $@.part $@
 
 power-kvq: $(KVQ_POWER_BUILD)/power.rpt
+	@cat $<
+
+# THE SAMPLER
+# The same method on the netlist of synth-topp and the sampler's standard job,
+# with its seed from the test list. The job reads the row four times with a
+# read beat on every cycle from its first logits beat (about cycle 660) to its
+# last, so pass N holds the R channel for 16,384 cycles from about cycle
+# 16,384 x (N - 1) + 660. Each window sits in the middle of one pass, over
+# 7,000 cycles from its boundaries, so that the holds at the boundaries (about
+# 300 cycles) cannot move a window out of its pass. The standard job asks for
+# an interrupt, which rises after the completion record's write response. The
+# testbench goes on to read registers before 64 cycles with no AXI or APB
+# activity have passed, so the idle window starts after the first 16 such
+# cycles and takes in the register reads that follow, which only the front end
+# serves. Every unit clock but the front end's is stopped by then, as the
+# window's check of the unit clocks shows.
+TOPP_POWER_BUILD := $(BUILD)/power/topp
+TOPP_POWER_NETLIST ?= $(TOPP_SYNTH_OUT)/shr_topp.v
+TOPP_POWER_SEED = $(call shr_test_seed,$(filter standard:%,$(TOPP_TEST_SEEDS)))
+TOPP_POWER_RUN_INPUTS := $(TOPP_F) $(wildcard rtl/common/*.sv rtl/common/*.f rtl/topp/*.sv rtl/topp/*.f \
+  rtl/macros/*.sv rtl/macros/*.f dv/topp/tb/*.sv dv/topp/tb/*.svh dv/topp/tb/*.f dv/common/*.sv \
+  dv/common/*.f dv/common/*.svh dv/model/*.sv dv/model/*.svh dv/topp/model/*.sv dv/topp/model/*.svh \
+  dv/topp/model/*.f dv/checkers/shr_topp_*.sv)
+TOPP_POWER_UNITS := lanes hist buffer select frontend reader
+TOPP_POWER_WINDOWS := \
+  pass1:+VCD_START=9000,+VCD_CYCLES=1000 \
+  pass2:+VCD_START=25000,+VCD_CYCLES=1000 \
+  pass3:+VCD_START=41000,+VCD_CYCLES=1000 \
+  pass4:+VCD_START=58000,+VCD_CYCLES=1000 \
+  idle:+VCD_AFTER_QUIET=16,+VCD_START=0,+VCD_CYCLES=32
+TOPP_POWER_NAMES := $(call power_names,$(TOPP_POWER_WINDOWS))
+TOPP_POWER_REPORTS := $(foreach unit,$(TOPP_POWER_UNITS),$(foreach name,$(TOPP_POWER_NAMES),$(TOPP_POWER_BUILD)/$(unit)/$(name).rpt))
+
+.PHONY: power-topp
+.PRECIOUS: $(TOPP_POWER_BUILD)/%.vcd
+.SECONDARY: $(TOPP_POWER_REPORTS:.rpt=.vcd)
+
+$(TOPP_POWER_NETLIST): $(TOPP_SYNTH_OUT)/summary.txt ;
+
+$(eval $(call power_window_rules,$(TOPP_POWER_BUILD),TOPP_POWER_WINDOWS,tb_shr_topp,$(TOPP_TB_SOURCES),$(TOPP_POWER_SEED),$(TOPP_POWER_RUN_INPUTS),topp-))
+$(foreach unit,$(TOPP_POWER_UNITS),$(eval $(call power_unit_rules,$(TOPP_POWER_BUILD),$(unit),shr_topp_$(unit),$(TOPP_POWER_NETLIST),tb_shr_topp)))
+
+$(TOPP_POWER_BUILD)/power.rpt: $(TOPP_POWER_REPORTS) syn/power_sum.py
+	python3 syn/power_sum.py --block topp --job-log $(TOPP_POWER_BUILD)/$(firstword $(TOPP_POWER_NAMES)).log \
+	  --units "$(addprefix u_,$(TOPP_POWER_UNITS))" --windows "$(TOPP_POWER_NAMES)" $(TOPP_POWER_REPORTS) > $@.part \
+	  || { rm -f $@.part; exit 1; }
+	@grep -q "^power job total " $@.part || { rm -f $@.part; echo "no job average"; exit 1; }
+	@mv $@.part $@
+
+power-topp: $(TOPP_POWER_BUILD)/power.rpt
 	@cat $<

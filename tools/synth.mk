@@ -22,16 +22,29 @@ SYNTH_TOOL_INPUTS := $(SYNTH_SDC) tools/synth.tcl tools/synth_inputs.tcl tools/s
 # waits only for the RTL that it reads.
 synth_sources = $(wildcard rtl/common/*.f rtl/common/*.sv $(foreach folder,$(1),rtl/$(folder)/*.f rtl/$(folder)/*.sv))
 
-# UNITS OF BOTH BLOCKS
+# UNITS OF ALL BLOCKS
 # A quantizer unit is named kvq_<unit>, after its module shr_kvq_<unit>. It
 # reads the quantizer's file list and its macro library in place of the
-# engine's.
+# engine's. A sampler unit is named topp_<unit> and reads the shared cells,
+# the sampler's package and its own file list, with the sampler's macros.
 KVQ_SYNTH_LIBS := $(filter-out %/fakeram7_256x256.lib %/fakeram7_128x64.lib,$(SYNTH_LIBS)) \
   $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+TOPP_SYNTH_LIBS := $(filter-out %/fakeram7_128x64.lib,$(SYNTH_LIBS)) \
+  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 unit_of_kvq = $(filter kvq_%,$(1))
-unit_files = $(if $(call unit_of_kvq,$(1)),$(KVQ_F),rtl/common/common.f rtl/$(1)/$(1).f)
-unit_libs = $(if $(call unit_of_kvq,$(1)),$(KVQ_SYNTH_LIBS),$(SYNTH_LIBS))
-unit_sources = $(call synth_sources,$(if $(call unit_of_kvq,$(1)),kvq,$(1)))
+unit_of_topp = $(filter topp_%,$(1))
+topp_unit_files = rtl/common/common.f $(TOPP_PKG_F) rtl/topp/$(patsubst topp_%,%,$(1)).f
+unit_files = $(if $(call unit_of_kvq,$(1)),$(KVQ_F),$(if $(call unit_of_topp,$(1)),$(call topp_unit_files,$(1)),rtl/common/common.f rtl/$(1)/$(1).f))
+unit_libs = $(if $(call unit_of_kvq,$(1)),$(KVQ_SYNTH_LIBS),$(if $(call unit_of_topp,$(1)),$(TOPP_SYNTH_LIBS),$(SYNTH_LIBS)))
+unit_sources = $(if $(call unit_of_topp,$(1)),$(call synth_sources,topp) $(TOPP_PKG_F),$(call synth_sources,$(if $(call unit_of_kvq,$(1)),kvq,$(1))))
+
+# The sampler's package has no file list of its own, so a one-line list is
+# written for the unit runs.
+TOPP_PKG_F := $(BUILD)/synth/topp_pkg.f
+
+$(TOPP_PKG_F): rtl/topp/shr_topp_pkg.sv
+	@mkdir -p $(@D)
+	echo $< > $@
 
 SYNTH_UNITS := frontend walker axi mul_array topk softmax output
 SYNTH_GROUPS := $(addprefix u_,$(SYNTH_UNITS))
@@ -125,3 +138,31 @@ synth-kvq-units: $(addprefix synth-kvq-unit-,$(KVQ_SYNTH_UNITS))
 
 synth-kvq-unit-%: $(BUILD)/synth/unit_kvq_%/summary.txt
 	$(call synth_gate,$(BUILD)/synth/unit_kvq_$*,)
+
+# THE SAMPLER
+# Same script and constraints, with the landing FIFO's and the histogram's
+# macro libraries last (TOPP_SYNTH_LIBS above).
+TOPP_SYNTH_UNITS := frontend reader buffer lanes hist select
+TOPP_SYNTH_OUT := $(BUILD)/synth/shr_topp
+TOPP_SYNTH_INPUTS := $(call synth_sources,topp) $(SYNTH_TOOL_INPUTS)
+
+.PHONY: synth-topp
+synth-topp: $(TOPP_SYNTH_OUT)/summary.txt
+	$(call synth_gate,$(TOPP_SYNTH_OUT),$(addprefix u_,$(TOPP_SYNTH_UNITS)))
+
+$(TOPP_SYNTH_OUT)/summary.txt: $(TOPP_SYNTH_INPUTS)
+	@mkdir -p $(TOPP_SYNTH_OUT)
+	@rm -f $(TOPP_SYNTH_OUT)/run.json $(TOPP_SYNTH_OUT)/summary.txt
+	$(SYNTH) --run-record $(TOPP_SYNTH_OUT)/run.json tools/synth.tcl top=shr_topp files="$(TOPP_F)" \
+	  sdc=$(SYNTH_SDC) out=$(TOPP_SYNTH_OUT) libs="$(TOPP_SYNTH_LIBS)" dont_use="$(SYNTH_DONT_USE)" \
+	  threads=$(SYNTH_THREADS) figures="$(SYNTH_FIGURES)" unit_ports=0 \
+	  groups="$(addprefix u_,$(TOPP_SYNTH_UNITS))" keep="$(addprefix shr_topp_,$(TOPP_SYNTH_UNITS))" \
+	  > $(TOPP_SYNTH_OUT)/synth.log 2>&1 || { tail -30 $(TOPP_SYNTH_OUT)/synth.log; exit 1; }
+
+# Each sampler unit alone, timed as a unit between other units' flops. These
+# are the netlists that layout takes.
+.PHONY: synth-topp-units
+synth-topp-units: $(addprefix synth-topp-unit-,$(TOPP_SYNTH_UNITS))
+
+synth-topp-unit-%: $(BUILD)/synth/unit_topp_%/summary.txt
+	$(call synth_gate,$(BUILD)/synth/unit_topp_$*,)
