@@ -1,10 +1,11 @@
 export PLATFORM = asap7
 
 # UNIT
-# Every unit of both blocks is laid out from this file. PNR_UNIT names it
+# Every unit of the three blocks is laid out from this file. PNR_UNIT names it
 # (frontend, walker, axi, mul_array, topk, softmax and output of the engine,
 # kvq_frontend, kvq_reader, kvq_buffer, kvq_quant and kvq_writer of the
-# quantizer) and SYNTH_NETLIST_FILES its netlist.
+# quantizer, topp_frontend, topp_reader, topp_buffer, topp_lanes, topp_hist
+# and topp_select of the sampler) and SYNTH_NETLIST_FILES its netlist.
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NICKNAME = $(PNR_UNIT)
@@ -22,6 +23,8 @@ export CORNERS = WC BC
 # MACROS
 ifneq ($(filter kvq_%,$(PNR_UNIT)),)
 PNR_MACROS = fakeram7_64x256
+else ifneq ($(filter topp_%,$(PNR_UNIT)),)
+PNR_MACROS = fakeram7_256x256 fakeregfile_128x64
 else
 PNR_MACROS = fakeram7_256x256 fakeram7_128x64
 endif
@@ -47,6 +50,16 @@ ifeq ($(PNR_UNIT),mul_array)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The sampler's histogram holds sixteen register files, whose pins stand at
+# every third M4 track on one long edge, beside the ends of the macro's own M4
+# power rails. With the macro placer's arrangements the router left 1,700 to
+# 1,900 violations at the pin edges of a few files, with halos of 2 and 5 um.
+# The files are placed in four columns instead, each pin edge facing a wide
+# channel of cells, and route clean.
+ifeq ($(PNR_UNIT),topp_hist)
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/topp_hist_macros.tcl
 endif
 
 # TIMING REPAIR
