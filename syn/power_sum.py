@@ -13,6 +13,7 @@ ANNOTATED = re.compile(r"^vcd\s+(\d+)$")
 JOB = {
     "attn": re.compile(r"doorbell to completion (\d+) cycles"),
     "kvq": re.compile(r"^standard: doorbell to completion record (\d+) cycles", re.M),
+    "topp": re.compile(r"^standard: doorbell to completion record (\d+) cycles", re.M),
 }
 PHASES = {
     "attn": {
@@ -21,6 +22,10 @@ PHASES = {
     },
     "kvq": {
         "stream": re.compile(r"^standard: read beats on [0-9.]+% of (\d+) cycles from the first page beat", re.M),
+    },
+    "topp": {
+        f"pass{number}": re.compile(rf"^standard: pass-{number} read beats on [0-9.]+% of (\d+) cycles", re.M)
+        for number in range(1, 5)
     },
 }
 

@@ -243,6 +243,9 @@ class shr_topp_job;
   longint unsigned logits_beats;  // R beats received
   longint unsigned first_logits_beat;  // cycles of the first and last R beat
   longint unsigned last_logits_beat;
+  longint unsigned sweep_first_beat[5];  // cycles of each sweep's first and last R beat
+  longint unsigned sweep_last_beat[5];
+  longint unsigned sweep_received[5];  // R beats received by sweep
   longint unsigned first_read_cycle;
   bit order_reported;
 
@@ -268,6 +271,11 @@ class shr_topp_job;
     logits_beats = 0;
     first_logits_beat = 0;
     last_logits_beat = 0;
+    foreach (sweep_first_beat[i]) begin
+      sweep_first_beat[i] = 0;
+      sweep_last_beat[i]  = 0;
+      sweep_received[i]   = 0;
+    end
     first_read_cycle = 0;
     order_reported = 0;
     rung = 0;

@@ -317,6 +317,11 @@ class shr_topp_scoreboard extends shr_error_sink;
     if (job.first_logits_beat == 0) job.first_logits_beat = cycle;
     job.last_logits_beat = cycle;
     job.logits_beats++;
+    if (read.sweep >= 1 && read.sweep <= 4) begin
+      if (job.sweep_first_beat[read.sweep] == 0) job.sweep_first_beat[read.sweep] = cycle;
+      job.sweep_last_beat[read.sweep] = cycle;
+      job.sweep_received[read.sweep]++;
+    end
     if (read.received == read.beats) job.reads_open--;
   endfunction
 

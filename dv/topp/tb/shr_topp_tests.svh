@@ -188,6 +188,14 @@ class shr_topp_tests;
         100.0 * rate, window, 100.0 * READ_RATE);
     if (rate < READ_RATE) scoreboard.error("standard job misses its read-beat target");
 
+    // Each sweep's span, which the power figures weight their windows by
+    for (int sweep = 1; sweep <= 4; sweep++) begin
+      window = job.sweep_last_beat[sweep] - job.sweep_first_beat[sweep] + 1;
+      $display(
+          "standard: pass-%0d read beats on %.2f%% of %0d cycles from its first beat to its last",
+          sweep, 100.0 * real'(job.sweep_received[sweep]) / real'(window), window);
+    end
+
     check_bytes("standard", scoreboard.bytes_read, 4 * 64 * longint'(job.row_beats) + 64);
     $display("standard: %0d bytes written, %0d in records (target exactly 64)",
              scoreboard.bytes_written, scoreboard.record_bytes);

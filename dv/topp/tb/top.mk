@@ -136,3 +136,9 @@ topp-tb-verilator:
 	$(call topp_verilator_build,$(TOPP_VERILATOR_DIR))
 
 topp-test-verilator: $(addprefix topp-verilator-,$(TOPP_VERILATOR_TESTS))
+
+# The standard job's power figures. The power monitor fails every test on a
+# miss of its rules, and this prints what it measured on the standard job.
+.PHONY: topp-power
+topp-power: topp-standard
+	@grep "^power: standard: " $(TOPP_TB_BUILD)/standard.log
