@@ -20,6 +20,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/kvq/tb/top.mk
 -include dv/topp/tb/top.mk
 -include $(sort $(wildcard dv/topp/unit/*/unit.mk))
+-include dv/topp/tb/coverage.mk
 -include dv/topp/model.mk
 include dv/formal/formal.mk
 include dv/kvq/model.mk

@@ -413,11 +413,16 @@ Design review findings
 Cover points
 ------------
 
-Covergroups are sampled, and each bin also has a hit counter that every test
-prints, because the simulators' own coverage figures are not portable. ``make
-topp-cover-points`` sums the counters over the suite and fails on any bin
-below its goal, which is 1 for every bin. A job's points are taken when its
-record is answered OKAY.
+Covergroups are sampled in both simulators, and each bin also has a hit
+counter that every test prints, because the simulators' own coverage figures
+are not portable. The testbench takes a job's points from the model's record
+when the record is answered OKAY. Events that only the units see are counted
+by a monitor bound to the top level (``shr_topp_cover_monitor``), each on its
+unit's own clock, and printed at the end of the run as ``bound cover`` lines,
+which a netlist run does not have. ``make topp-cover-points`` sums both kinds
+over the simulator's run of the suite and ``make coverage`` over its Verilator
+runs. Either fails on any bin below its goal, which is 1 for every bin, on a
+log with no counts, and on two logs that disagree on the bins.
 
 .. list-table::
    :header-rows: 1
@@ -441,6 +446,189 @@ record is answered OKAY.
        before the row's end, job boundaries in the read stream, interleaved
        R beats of the two IDs, four jobs in flight, a reset in mid-traffic,
        a greedy job with c or p out of range, a row ending at 2^40
+   * - ``topp_kind``
+     - Top-p and greedy jobs that succeed
+   * - ``topp_pass`` (bound)
+     - Passes 1 to 4, each counted when its first beat leaves the buffer.
+       After a skip the fine sweep leaves as pass 4
+   * - ``topp_cut`` (bound)
+     - Every cut where it can occur: a read error in pass 1 to 4, a NaN or
+       +inf and a row with no finite logit in pass 1, a changed beat in pass
+       2 to 4, Z = 0 at the end of pass 2, a fine scan short of the target,
+       pass 4 ending with no token, and the sampled token
+   * - ``topp_hold`` (bound)
+     - A beat held at the buffer's output for m, for b1, and for k* and r
+       (a pass-4 sweep, and a fine sweep delivered as pass 4 after a skip),
+       and a beat of a cut pass dropped while its hold was still closed
+   * - ``topp_stream`` (bound)
+     - The reader waiting with fewer than 8 beats of the landing FIFO free
+   * - ``topp_hist`` (bound)
+     - A same-bin update forwarded from the update just ahead of it and from
+       the one before that, the coarse scan stopping at bin 0, the fine scan
+       stopping at bin 0 and at bin 127, and two or more tokens on k*
+   * - ``topp_halt`` (bound)
+     - The end of the drain after a descriptor read error and after a
+       completion write error
+
+The coarse scan cannot stop at its last bin in a top-level run. Keys from
+15,873 up weigh 0, so the running sum reaches the target by bin 124. The
+histogram unit testbench fails unless its scans stop at each of the 128
+coarse and 128 fine bins (``make test-topp-hist``), and its Verilator run is
+part of ``make coverage``.
+
+The table gives the bins that met their goal over the suite of 42 tests, and
+the fewest hits of any bin of the point in each simulator's run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 17 17 17 17
+
+   * - Point
+     - Bins
+     - Met, ``make topp-cover-points``
+     - Met, ``make coverage``
+     - Fewest hits, simulator
+     - Fewest hits, Verilator
+   * - ``topp_event``
+     - 16
+     - 16
+     - 16
+     - 1
+     - 1
+   * - ``topp_status``
+     - 12
+     - 12
+     - 12
+     - 5
+     - 4
+   * - ``topp_failure_pass``
+     - 7
+     - 7
+     - 7
+     - 19
+     - 17
+   * - ``topp_profile``
+     - 10
+     - 10
+     - 10
+     - 22
+     - 23
+   * - ``topp_length``
+     - 7
+     - 7
+     - 7
+     - 5
+     - 5
+   * - ``topp_kind``
+     - 2
+     - 2
+     - 2
+     - 307
+     - 315
+   * - ``topp_pass``
+     - 4
+     - 4
+     - 4
+     - 706
+     - 591
+   * - ``topp_hold``
+     - 5
+     - 5
+     - 5
+     - 273
+     - 396
+   * - ``topp_cut``
+     - 13
+     - 13
+     - 13
+     - 11
+     - 9
+   * - ``topp_hist``
+     - 6
+     - 6
+     - 5
+     - 4
+     - 0
+   * - ``topp_stream``
+     - 1
+     - 1
+     - 1
+     - 113,285
+     - 114,076
+   * - ``topp_halt``
+     - 2
+     - 2
+     - 2
+     - 5
+     - 5
+
+``make coverage`` fails on ``topp_hist.fine_last_bin``. The simulator's
+runs reach it four times, all in random jobs, and the Verilator runs, whose
+random jobs differ, never. No directed test yet puts k* on the last key of
+its bin. ``row_at_address_limit`` is met by one job, the row ending at 2^40
+in ``topp-lengths``.
+
+Line and branch coverage
+------------------------
+
+The testbench also runs under Verilator with line and branch coverage.
+``make coverage`` builds it beside the engine's and the quantizer's
+testbenches, runs every top-level test and the buffer and histogram unit
+testbenches on it, and merges the sampler's data apart from the other
+blocks', so that their rows keep their own figures. ``make coverage-topp``
+does the same for the sampler alone. Each unit is a row of the files named
+by its prefix, with its submodules, and the whole-sampler row adds the common
+cells as the sampler uses them. The SRAM and register-file models stand in
+for the PDK's macros and are in no row. Every row must reach 90% of its lines
+and of its branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Row, ``make coverage-topp``
+     - Lines
+     - Branches
+   * - ``topp-frontend``
+     - 100.0% (244 of 244)
+     - 100.0% (76 of 76)
+   * - ``topp-reader``
+     - 98.0% (147 of 150)
+     - 100.0% (66 of 66)
+   * - ``topp-buffer``
+     - 100.0% (199 of 199)
+     - 100.0% (504 of 504)
+   * - ``topp-lanes``
+     - 100.0% (180 of 180)
+     - 98.8% (85 of 86)
+   * - ``topp-hist``
+     - 100.0% (272 of 272)
+     - 100.0% (722 of 722)
+   * - ``topp-select``
+     - 100.0% (200 of 200)
+     - 100.0% (103 of 103)
+   * - ``topp-all``
+     - 99.8% (1,738 of 1,742)
+     - 99.9% (1,858 of 1,859)
+
+The sampler has no exclusion of its own. Two exclusions of the common cells
+apply to it as to the other blocks: the halt state never takes encoding 3,
+and the register block's empty default arm cannot run. Their reasons are in
+``dv/coverage/exclusions.txt``.
+
+Each run lists the lines and branches left in ``uncovered.txt`` beside its
+data. Five are left:
+
+- The FP32 adder's result below the normal range (the ``exp_low`` arm of
+  ``shr_fp32_add``). In the sampler it needs d = l − m to be subnormal,
+  which takes a maximum m that is a small normal and a logit a few units in
+  the last place below it. No profile draws such a pair.
+- The three arms of the reader's ``next_pass`` and the zero arm of the
+  lanes' ``logit_order``. They run, since the reader steps a top-p job
+  from each sweep to the next through them and every zero or subnormal
+  logit takes the zero arm (``topp-zero-ties``), but Verilator folds a case
+  or an if whose arms only return a value into one conditional expression
+  and keeps no counter for the arms. The functions' own lines are counted.
 
 Not covered
 -----------

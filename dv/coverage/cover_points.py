@@ -1,18 +1,23 @@
 #!/usr/bin/env python3
-"""Sums the cover-point hits of a suite's test logs and checks each bin against its goal."""
+"""Sums the cover-point hits of a suite's test logs and checks each bin against its goal.
+
+A testbench prints its bins as "cover NAME HITS GOAL". A bound monitor that
+counts events inside the design prints "bound cover NAME HITS GOAL", which a
+netlist run does not have; both kinds are summed alike.
+"""
 
 import argparse
 import re
 import sys
 
-COVER_LINE = re.compile(r"^cover (\S+) (\d+) (\d+)$")
+COVER_LINE = re.compile(r"^(?:bound )?cover (\S+) (\d+) (\d+)$")
 
 
 def read_log(path):
     bins = {}
     with open(path, encoding="utf-8", errors="replace") as handle:
         for line in handle:
-            if not line.startswith("cover "):
+            if not line.startswith(("cover ", "bound cover ")):
                 continue
             match = COVER_LINE.match(line.rstrip("\n"))
             if not match:
@@ -59,9 +64,10 @@ def main():
         met, total = points.get(point, (0, 0))
         points[point] = (met + (hits[name] >= goals[name]), total + 1)
 
-    print(f"{'cover point':<12} {'bins met':>9}")
+    width = max([12] + [len(point) for point in points])
+    print(f"{'cover point':<{width}} {'bins met':>9}")
     for point, (met, total) in points.items():
-        print(f"{point:<12} {met:>4} of {total:<4}")
+        print(f"{point:<{width}} {met:>4} of {total:<4}")
     for name in order:
         if hits[name] < goals[name]:
             failures.append(f"bin {name}: {hits[name]} hits, goal {goals[name]}")

@@ -2,8 +2,11 @@
 """Drops the excluded lines and branches from an lcov trace file.
 
 Each exclusion names a source file and a piece of text. Every line of that file
-holding the text loses its line and branch records. An exclusion that matches no
-measured line fails the run, so that none outlives the code it was written for.
+holding the text loses its line and branch records. An exclusion whose text is
+gone from its file, or that matches no measured line of a file the trace
+measures, fails the run, so that none outlives the code it was written for. The
+blocks are merged apart, so an exclusion for a file that this trace does not
+measure at all belongs to another block's trace and is checked there.
 """
 
 import argparse
@@ -74,12 +77,18 @@ def main():
         handle.writelines(output)
 
     stale = 0
+    elsewhere = 0
     for number, (source, text, found) in matches.items():
-        if not found & measured.get(source, set()):
+        if not found:
+            print(f"exclusion at line {number} ({source}: {text}) matches no line of its file")
+            stale += 1
+        elif source not in measured:
+            elsewhere += 1
+        elif not found & measured[source]:
             print(f"exclusion at line {number} ({source}: {text}) matches no measured line")
             stale += 1
-    print(f"exclusions: {len(exclusions)} entries, {dropped['lines']} line and "
-          f"{dropped['branches']} branch records dropped")
+    print(f"exclusions: {len(exclusions)} entries, {elsewhere} for files outside this trace, "
+          f"{dropped['lines']} line and {dropped['branches']} branch records dropped")
     return 1 if stale else 0
 
 

@@ -153,7 +153,9 @@ test-verilator: $(addprefix verilator-,$(VERILATOR_TESTS))
 # wiring only and has no coverage points. The SRAM macro models stand in for
 # the PDK's macros and are left out of every row, the all-units row included.
 # Another block adds its builds, runs, data files, rows and cover-point checks
-# to the COVERAGE_ lists below, and its rows are reported with the engine's.
+# to the COVERAGE_ lists below, and its rows are reported with the engine's. A
+# block whose data is merged apart adds a check that calls coverage_merge_rows
+# on its own data and rows.
 COVERAGE_GOAL := 90
 COVERAGE_UNITS := frontend walker axi mul_array topk softmax output common
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -182,7 +184,7 @@ coverage-build:
 
 # The builds run side by side, then every run of every block shares the cores.
 coverage:
-	@$(MAKE) --no-print-directory -j 2 $(COVERAGE_BUILDS)
+	@$(MAKE) --no-print-directory -j $(words $(COVERAGE_BUILDS)) $(COVERAGE_BUILDS)
 	@rm -f $(COVERAGE_CLEAN)
 	@mkdir -p $(TB_COVERAGE_DIR)
 	@$(MAKE) --no-print-directory -k -j $(VERILATOR_JOBS) $(COVERAGE_RUNS); \
@@ -192,34 +194,41 @@ coverage:
 	[ $$runs -eq 0 ] || echo "coverage: a test failed on the coverage build"; \
 	[ $$report -eq 0 ] && [ $$runs -eq 0 ]
 
-# Merges the runs' data and checks it against the goals.
-coverage-report:
-	@for data in $(COVERAGE_DATA); do \
+# Merges one block's data, drops the exclusions and prints a row per unit,
+# leaving the rows' status in the folder. $(1) folder, $(2) data files,
+# $(3) rows
+define coverage_merge_rows
+	@for data in $(2); do \
 	  [ -s $$data ] || { echo "$$data: no coverage data"; exit 1; }; \
 	done
-	verilator_coverage -write $(TB_COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)
-	verilator_coverage -write-info $(TB_COVERAGE_DIR)/merged.info $(TB_COVERAGE_DIR)/merged.dat
+	verilator_coverage -write $(1)/merged.dat $(2)
+	verilator_coverage -write-info $(1)/merged.info $(1)/merged.dat
 	python3 dv/coverage/exclude.py --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --out $(TB_COVERAGE_DIR)/kept.info $(TB_COVERAGE_DIR)/merged.info
+	  --out $(1)/kept.info $(1)/merged.info
 	@status=0; \
 	printf "%-14s %-34s %s\n" unit lines branches; \
-	set -f; for row in $(COVERAGE_ROWS); do \
+	set -f; for row in $(3); do \
 	  unit=$${row%%=*}; patterns=$$(echo "$${row#*=}" | tr , " "); \
-	  lcov --quiet $(LCOV_FLAGS) --extract $(TB_COVERAGE_DIR)/kept.info $$patterns \
-	    -o $(TB_COVERAGE_DIR)/$$unit.info > $(TB_COVERAGE_DIR)/$$unit.lcov.log 2>&1 \
-	    || { echo "$$unit: no coverage data"; cat $(TB_COVERAGE_DIR)/$$unit.lcov.log; exit 1; }; \
-	  lcov $(LCOV_FLAGS) --summary $(TB_COVERAGE_DIR)/$$unit.info \
+	  lcov --quiet $(LCOV_FLAGS) --extract $(1)/kept.info $$patterns \
+	    -o $(1)/$$unit.info > $(1)/$$unit.lcov.log 2>&1 \
+	    || { echo "$$unit: no coverage data"; cat $(1)/$$unit.lcov.log; exit 1; }; \
+	  lcov $(LCOV_FLAGS) --summary $(1)/$$unit.info \
 	    --fail-under-lines $(COVERAGE_GOAL) --fail-under-branches $(COVERAGE_GOAL) \
-	    > $(TB_COVERAGE_DIR)/$$unit.summary 2>&1 || status=1; \
-	  lines=$$(sed -n "s/^ *lines\.*: //p" $(TB_COVERAGE_DIR)/$$unit.summary); \
-	  branches=$$(sed -n "s/^ *branches\.*: //p" $(TB_COVERAGE_DIR)/$$unit.summary); \
+	    > $(1)/$$unit.summary 2>&1 || status=1; \
+	  lines=$$(sed -n "s/^ *lines\.*: //p" $(1)/$$unit.summary); \
+	  branches=$$(sed -n "s/^ *branches\.*: //p" $(1)/$$unit.summary); \
 	  if [ -z "$$lines" ] || [ -z "$$branches" ]; then \
-	    echo "$$unit: no line or branch summary"; cat $(TB_COVERAGE_DIR)/$$unit.summary; exit 1; \
+	    echo "$$unit: no line or branch summary"; cat $(1)/$$unit.summary; exit 1; \
 	  fi; \
 	  printf "%-14s %-34s %s\n" $$unit "$$lines" "$$branches"; \
 	done; \
 	[ $$status -eq 0 ] || echo "coverage: a row is below $(COVERAGE_GOAL)% of its lines or branches"; \
-	echo $$status > $(TB_COVERAGE_DIR)/rows.status
+	echo $$status > $(1)/rows.status
+endef
+
+# Merges the runs' data and checks it against the goals.
+coverage-report:
+	$(call coverage_merge_rows,$(TB_COVERAGE_DIR),$(COVERAGE_DATA),$(COVERAGE_ROWS))
 	@status=$$(cat $(TB_COVERAGE_DIR)/rows.status); \
 	for check in $(COVERAGE_CHECKS); do \
 	  $(MAKE) --no-print-directory $$check || status=1; \

@@ -20,6 +20,10 @@ class shr_topp_coverage;
     event_cp: coverpoint index {bins events[] = {[0 : EVENT_COUNT - 1]};}
   endgroup
 
+  covergroup kind_cg with function sample (int kind_index);
+    kind_cp: coverpoint kind_index {bins kinds[] = {[0 : 1]};}
+  endgroup
+
   // HIT COUNTS
   string event_names[$];
   int event_index[string];
@@ -37,6 +41,7 @@ class shr_topp_coverage;
       "read_slverr",
       "read_decerr"
   };
+  string kind_names[2] = '{"top_p", "greedy"};
   string length_names[7] = '{
       "one",
       "below_16",
@@ -51,12 +56,14 @@ class shr_topp_coverage;
   shr_cover_bins failure_bins;
   shr_cover_bins profile_bins;
   shr_cover_bins length_bins;
+  shr_cover_bins kind_bins;
 
   function new();
     topp_profile_e profile;
     status_cg = new();
     job_cg = new();
     event_cg = new();
+    kind_cg = new();
 
     event_names = '{
         "descriptor_read",
@@ -103,6 +110,9 @@ class shr_topp_coverage;
 
     length_bins = new("topp_length");
     foreach (length_names[i]) length_bins.add(length_names[i], 1);
+
+    kind_bins = new("topp_kind");
+    foreach (kind_names[i]) kind_bins.add(kind_names[i], 1);
   endfunction
 
   // SAMPLES
@@ -170,7 +180,11 @@ class shr_topp_coverage;
       job_cg.sample(job.item.profile, length_class(job.length()));
       profile_bins.hit(job.item.profile.name());
     end
-    if (expect_.status == TOPP_OK) length_bins.hit(length_names[length_class(job.length())]);
+    if (expect_.status == TOPP_OK) begin
+      length_bins.hit(length_names[length_class(job.length())]);
+      kind_cg.sample(int'(job.greedy()));
+      kind_bins.hit(kind_names[int'(job.greedy())]);
+    end
   endfunction
 
   function void report(string test_name);
@@ -180,6 +194,7 @@ class shr_topp_coverage;
     failure_bins.report();
     profile_bins.report();
     length_bins.report();
+    kind_bins.report();
   endfunction
 
 endclass

@@ -673,11 +673,17 @@ task check_first_failure(string what);
     env.registers.check(TOPP_REG_ERR_INFO, 32'd0, 32'h0000_0001);
     env.registers.write(TOPP_REG_ERR_INFO, 32'd0);
   end else begin
+    // Verilator evaluates a member of a null handle in a conditional expression,
+    // so the job's fields are read only under an if.
+    int number = -1;
+    int tag = 0;
+    if (failure_job != null) begin
+      number = failure_job.number;
+      tag = failure_job.tag;
+    end
     $display("%s: first failing response at cycle %0d, %s at %h, job %0d", what, failure_cycle,
-             failure_write ? "write" : "read", failure_addr,
-             failure_job != null ? failure_job.number : -1);
-    check_capture(failure_write, failure_resp, failure_job != null ? failure_job.tag : 0,
-                  failure_source, failure_addr);
+             failure_write ? "write" : "read", failure_addr, number);
+    check_capture(failure_write, failure_resp, tag, failure_source, failure_addr);
   end
   failure_seen = 0;
 endtask

@@ -6,7 +6,7 @@
 typedef enum int {
   RESET_IN_PASS,  // past the middle of a sweep's beats
   RESET_IN_HOLD,  // the first beats of a sweep arriving while the previous result forms
-  RESET_IN_SCAN  // 60 cycles after a sweep's last beat, while its scan runs
+  RESET_IN_SCAN   // 60 cycles after a sweep's last beat, while its scan runs
 } reset_point_e;
 
 localparam int RESET_ROW = 16384;
@@ -63,9 +63,12 @@ task after_reset(int variant);
 endtask
 
 function void describe_stream(string what);
-  $display("%s: reset at cycle %0d with job %0d on sweep %0d beat %0d, %0d logits reads outstanding",
-           what, env.axi.cycle, stream_job != null ? stream_job.number : -1, stream_sweep,
-           stream_beat, port_reads.exists(TOPP_ID_LOGITS) ? port_reads[TOPP_ID_LOGITS].size() : 0);
+  int number = -1;
+  if (stream_job != null) number = stream_job.number;
+  $display(
+      "%s: reset at cycle %0d with job %0d on sweep %0d beat %0d, %0d logits reads outstanding",
+      what, env.axi.cycle, number, stream_sweep, stream_beat, port_reads.exists(TOPP_ID_LOGITS
+      ) ? port_reads[TOPP_ID_LOGITS].size() : 0);
 endfunction
 
 // PASSES, HOLDS AND SCANS
@@ -188,20 +191,28 @@ task reset_writes();
   repeat (4) void'(env.post_item(clean_item(300)));
   env.doorbell();
   waited = 0;
-  while (!(port_reads.exists(TOPP_ID_DESCRIPTOR) && port_reads[TOPP_ID_DESCRIPTOR].size() >= 4) &&
-         waited < 2000) begin
+  while (!(port_reads.exists(
+      TOPP_ID_DESCRIPTOR
+  ) && port_reads[TOPP_ID_DESCRIPTOR].size() >= 4) && waited < 2000) begin
     @(posedge env.axi.clk);
     waited++;
   end
-  $display("descriptor reads: reset with %0d outstanding",
-           port_reads.exists(TOPP_ID_DESCRIPTOR) ? port_reads[TOPP_ID_DESCRIPTOR].size() : 0);
+  $display("descriptor reads: reset with %0d outstanding", port_reads.exists(TOPP_ID_DESCRIPTOR
+           ) ? port_reads[TOPP_ID_DESCRIPTOR].size() : 0);
   env.reset(3);
   after_reset(variant++);
 
   // every landing slot reserved: at 700 cycles of latency the reads in flight reach the 512 beats
   env.axi_memory.read_latency = 700;
-  job = env.sample_job(standard_row(RESET_ROW), FP32_LOG2E, 58982, FP32_DRAW_MAX,
-                       "reset with the landing space reserved");
+  job = env.sample_job(
+      standard_row(
+          RESET_ROW
+      ),
+      FP32_LOG2E,
+      58982,
+      FP32_DRAW_MAX,
+      "reset with the landing space reserved"
+  );
   void'(env.post(job));
   env.doorbell();
   waited = 0;
@@ -220,8 +231,15 @@ task reset_writes();
 
   // fast memory: beats of sweep 4 land while the fine scan holds them
   env.axi_memory.read_latency = 16;
-  job = env.sample_job(standard_row(RESET_ROW), FP32_LOG2E, 58982, FP32_DRAW_MAX,
-                       "reset with beats landing behind the fine scan");
+  job = env.sample_job(
+      standard_row(
+          RESET_ROW
+      ),
+      FP32_LOG2E,
+      58982,
+      FP32_DRAW_MAX,
+      "reset with beats landing behind the fine scan"
+  );
   void'(env.post(job));
   env.doorbell();
   wait_beats(job, 3, job.row_beats, 100000, reached);
