@@ -35,6 +35,7 @@ class shr_topp_tests;
       "zero-ties": zero_ties();
       "masks": masks();
       "one-finite": one_finite();
+      "boundary-keys": boundary_keys();
       "scale-limits": scale_limits();
       "p-limits": p_limits();
       "draw-limits": draw_limits();
@@ -370,6 +371,43 @@ class shr_topp_tests;
     foreach (sizes[i]) begin
       void'(post_of(KIND_SAMPLE, sizes[i], PROFILE_ONE_FINITE));
       void'(post_of(KIND_GREEDY, sizes[i], PROFILE_ONE_FINITE));
+    end
+    env.run_batch();
+  endtask
+
+  // k* on the last key of its coarse bin, taken by a group of equal keys, and
+  // a difference d that falls below the smallest normal and is flushed.
+  task boundary_keys();
+    for (int group = 1; group <= 3; group++) begin
+      shr_topp_row row;
+      row = env.new_row(64);
+      foreach (row.logits[i]) row.logits[i] = FP32_NEG_INF;
+      row.logits[env.rng.below(64)] = 32'h0000_0000;
+      for (int member = 0; member < group; member++) begin
+        int index;
+        do index = env.rng.below(64); while (row.logits[index] != FP32_NEG_INF);
+        row.logits[index] = fp32_of(-0.1725);  // key 127
+      end
+      void'(env.post(
+          env.sample_job(
+              row,
+              FP32_LOG2E,
+              65536,
+              32'(env.rng.next()),
+              $sformatf(
+                  "%0d equal keys at the last key of bin 0", group))
+      ));
+    end
+    begin
+      shr_topp_row row;
+      row = env.new_row(16);
+      foreach (row.logits[i]) row.logits[i] = FP32_NEG_INF;
+      row.logits[3] = 32'h00c0_0000;
+      row.logits[9] = 32'h00a0_0000;
+      void'(env.post(
+          env.sample_job(
+              row, FP32_LOG2E, 40000, 32'(env.rng.next()), "difference below the smallest normal")
+      ));
     end
     env.run_batch();
   endtask

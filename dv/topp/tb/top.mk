@@ -37,6 +37,7 @@ TOPP_TEST_SEEDS := \
   reset:226 \
   registers:227 \
   rings:229 \
+  boundary-keys:253 \
   random-start:228 \
   read-error-beats:240 \
   nonfinite-next:241 \
