@@ -757,31 +757,31 @@ at its shipped size. No parameter was added to the sampler's RTL.
      - ``shr_topp_frontend``, whole
      - shipped size (4 job tags, 4 records open)
      - smtbmc with yices, k-induction of depth 12
-     - 21 s
+     - 8 s
    * - ``topp_reader``
      - ``shr_topp_reader``, whole
      - shipped size (512 landing beats, 80 side entries, 64 reads)
      - smtbmc with bitwuzla, k-induction of depth 10
-     - 77 s
+     - 32 s
    * - ``topp_buffer``
      - ``shr_topp_buffer`` without its data path
      - shipped size (512 beats, 80 side entries), rows of up to 32 beats
      - smtbmc with bitwuzla, bounded to 14 cycles
-     - 85 s
+     - 45 s
    * - ``topp_buffer_cover``
      - as ``topp_buffer``
      - as ``topp_buffer``
      - smtbmc with yices, cover to 16 cycles
-     - 44 s
+     - 19 s
    * - ``topp_hist_lane``
      - ``shr_topp_hist_lane``
      - shipped size (128 bins, 46-bit sums), one bin watched
      - smtbmc with bitwuzla, k-induction of depth 8
-     - 42 s
+     - 15 s
 
 Run times are wall-clock seconds of one ``make formal-topp`` with the five
-proofs sharing four cores, at a load average of about 29 on 8 cores, so they
-are upper figures. That run took 86 seconds in all. Each property is written
+proofs sharing four cores, at a load average of about 9 on 8 cores, so they
+are upper figures. That run took 44 seconds in all. Each property is written
 in its harness as a clocked assertion of one expression, which the proof tool
 reads and a simulator runs as it stands. The immediate assertions beside them
 are induction aids, proved with the rest.
@@ -898,25 +898,35 @@ Histogram lane
 ~~~~~~~~~~~~~~
 
 ``topp_hist_lane`` holds one lane with its register file model, whose
-contents start free since the file is not reset. The histogram is assumed to
-start a level only once the updates of the level before have left s2 and s3,
-and to read for the scan only with no update in s1 to s3 and no level
-starting. The model's undefined read of a word written on the same edge is
-taken as a free value. One bin, chosen freely and held from reset, has a
-shadow to which every update is added once as it enters s1, with no
-forwarding, and which a level start empties. The proof shows that:
+contents start free since the file is not reset. An update reads the file in
+s1, registers the read data in s2, adds in s3 and writes in s4, so the three
+updates behind a write take its sum forwarded: one behind from s4 into the
+adder, two and three behind from s4 and s5 into the read data register. The
+histogram is assumed to keep these rules:
+
+* a level starts only once the updates of the level before have left s2 to
+  s4;
+* a scan read comes only with no update in s1 to s4 and no level starting;
+* a total pass comes with no update in s2 and no scan read in the cycle
+  before, since both would load the read data register in the same cycle.
+
+The model's undefined read of a word written on the same edge is taken as a
+free value. One bin, chosen freely and held from reset, has a shadow to which
+every update is added once as it enters s1, with no forwarding, and which a
+level start empties. The proof shows that:
 
 * the word written for every update of the watched bin holds every update of
-  the level up to and including it, each once, whether it was forwarded from
-  s3, from s4 or read from the register file;
+  the level up to and including it, each once, whether it was forwarded one,
+  two or three updates behind or read from the register file;
 * a scan read of the watched bin returns its shadow, which is zero before its
   first update of the level, whatever the register file held;
 * the lane total is the sum of the level's weights from the cycle after the
-  last update.
+  last update, and a total pass returns it as read data with a count of zero.
 
 Because the watched bin is any bin, this holds for all 128. For the induction
-the last word written, the file's word and valid bit, the s2 read, the
-forward selects and the total's pending carry are tied to the shadow.
+the last word written, the file's word and valid bit, the s2 read, the read
+data register, the three forward selects, the sum held in s5 and the total's
+pending carry are tied to the shadow.
 
 Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -948,8 +958,9 @@ Assertions in simulation
    * - ``topp_hist_lane``
      - ``shr_topp_hist_lane_checker``
      - ``write_matches_shadow``, ``scan_read_matches_shadow``,
-       ``total_matches_shadow``, with the environment's rules as
-       ``level_starts_empty`` and ``no_update_during_scan``
+       ``total_matches_shadow``, ``total_load_read``, with the environment's
+       rules as ``level_starts_empty``, ``no_update_during_scan`` and
+       ``total_load_alone``
 
 The checkers' forms are weaker than the proofs' in three places. The reader
 checker counts landing beats and reads from the AR handshake rather than the
@@ -981,8 +992,8 @@ property does.
      - A record is issued before the selector has reported its job
      - Record of a job with no result, step 5
    * - ``topp_reader``
-     - The first burst of a row that starts inside a 512-byte line runs eight
-       beats across the line
+     - The first burst of a row that starts inside a 512-byte line runs up to
+       eight beats across the line
      - The active job's first burst against its row (aid), step 4
    * - ``topp_reader``
      - A cut does not stop issue
@@ -1009,31 +1020,37 @@ property does.
      - Every beat of a burst carries the burst's first beat index
      - ``a_delivery_in_order``, step 9
    * - ``topp_hist_lane``
-     - Back-to-back updates of one bin are not forwarded from s3
-     - ``a_write_once``, step 5
+     - Back-to-back updates of one bin are not forwarded from s4 into the
+       adder
+     - ``a_write_once``, step 6
    * - ``topp_hist_lane``
-     - An update one cycle behind another of its bin reads the register file
-       in the cycle of that write
-     - The s4 forward select (aid), step 4
+     - An update two behind another of its bin takes the register file's word
+       from before that write
+     - The two-behind forward select (aid), step 4
    * - ``topp_hist_lane``
-     - A bin whose valid bit is clear reads the register file's stale weight
-     - ``a_scan_read_shadow``, step 3
+     - A bin whose valid bit is clear reads the register file's stale word
+     - The read data register in s3 (aid), step 3
    * - ``topp_hist_lane``
      - The first update of a level adds onto its bin's sum from the level
        before
-     - The s2 valid bit (aid), step 5
+     - The s2 valid bit (aid), step 6
    * - ``topp_hist_lane``
      - The first update of a level is left out of the lane total
      - The total and its carry (aid), step 2
 
-Bounded runs of the same harnesses with the aids switched off show the
-properties themselves failing for five of the six faults caught by an aid:
-``a_line_kept`` and ``a_burst_shape`` at step 6 for the line fault,
-``a_entry_of_oldest`` at step 6 for the failed job, ``a_write_once`` at step
-6 for the s4 forward and at step 7 for the level start, and
-``a_total_shadow`` at step 4 for the total. The fault that takes no landing beats passed such a
-run to 10 cycles, because no run that short fills the FIFO. Only the
-induction catches it.
+Bounded runs of the same harnesses to 10 cycles with the aids switched off
+show the properties themselves failing for six of the seven faults caught by
+an aid:
+
+* ``a_line_kept`` and ``a_burst_shape`` at step 6 for the line fault;
+* ``a_entry_of_oldest`` and ``a_line_kept`` at step 6 for the failed job;
+* ``a_write_once`` at step 7 for the two-behind forward and at step 9 for
+  the level start;
+* ``a_scan_read_shadow`` at step 4 for the stale word;
+* ``a_total_shadow`` at step 4 for the total.
+
+The fault that takes no landing beats passed such a run, because no run that
+short fills the FIFO. Only the induction catches it.
 
 Not covered
 ~~~~~~~~~~~
@@ -1048,11 +1065,16 @@ Not covered
 * The reader's descriptor reads are checked only for their ID and length.
   Their order and addresses and the idle flag are checked in simulation only.
 * Only one histogram lane is proved. The scan, the sums across lanes, the
-  target, the judging of passes 2 and 3 and the two rules that the lane proof
-  assumes are checked in simulation only.
+  target and the judging of passes 2 and 3 are checked in simulation only,
+  and so are the lane proof's rules for a level start and a scan read. Of the
+  rule for a total pass, the checkers test only the cycle of the pass itself
+  (``total_load_alone``). That no scan read comes in the cycle before it is
+  assumed by the proof and checked by no assertion.
+* The three-behind forward select of the lane has no planted fault in the
+  table.
 * The front end's validation, the record fields other than the descriptor
-  index, the interrupt and the halts are free in the job-table proof and are
-  not checked by it.
+  index, the error capture, the interrupt and the halts are free in the
+  job-table proof and are not checked by it.
 * The units are proved apart. The buffer proof assumes the entries that the
   reader proof shows it pushes, and the hold order that the lanes, histogram
   and selector keep, which no proof shows.
