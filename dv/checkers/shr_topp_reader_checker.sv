@@ -412,6 +412,12 @@ module shr_topp_reader_checker
       reader_buffer_entry.status == oldest.status))
   else $error("end marker of job %0d with status %h", oldest.job, reader_buffer_entry.status);
 
+  a_marker_fields :
+  assert property (@(posedge clk) !rst_n || !armed || (!marker_push ||
+      (reader_buffer_entry.beats == '0 && reader_buffer_entry.first_beat == '0 &&
+       !reader_buffer_entry.last && reader_buffer_entry.last_mask == '0)))
+  else $error("end marker of job %0d with burst fields set", reader_buffer_entry.job);
+
   a_marker_after_sweeps :
   assert property (@(posedge clk) !rst_n || !armed || (!marker_push ||
       (oldest.status != STATUS_OK ? !started : complete || cut_end || skip_end)))

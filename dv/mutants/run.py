@@ -8,6 +8,7 @@ import csv
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -41,12 +42,28 @@ def source_files(tree, list_file):
     return files
 
 
-def prove_equivalent(tree, block, top, work):
+def defines_module(path, names):
+    """Whether the file declares any of the named modules."""
+    text = path.read_text()
+    return any(re.search(rf"^\s*module\s+{re.escape(name)}\b", text, re.M) for name in names)
+
+
+def prove_equivalent(tree, block, top, work, blackboxes=(), mutated=None):
     """eqy proves the mutated copy's module equal to the design's, register by register."""
+    # Black boxes are read from the same source in both copies, so their instances agree
+    # wherever eqy proves their inputs equal. That holds only while the mutated line is in the
+    # top module's own file and no black box is declared there.
+    if blackboxes and (mutated is None or not defines_module(mutated, [top]) or
+                       defines_module(mutated, blackboxes)):
+        (work / "equivalence.log").write_text(
+            f"black boxes refused: the mutated file must declare {top} and none of them\n")
+        return False
+    boxes = "".join(f" --blackboxed-module {name}" for name in blackboxes)
     sections = []
     for name, root in (("gold", ROOT), ("gate", tree)):
         files = " ".join(source_files(root, block["files"]) + source_files(root, "rtl/macros/macros.f"))
-        sections.append(f"[{name}]\nread_slang --top {top} {files}\nprep -top {top}\nmemory_map\n")
+        sections.append(f"[{name}]\nread_slang --top {top}{boxes} {files}\nprep -top {top}\n"
+                        "memory_map\n")
     config = work / "equivalence.eqy"
     config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
     result = subprocess.run(["eqy", "-f", config.name, "-j", str(os.cpu_count() or 2), "-d",
@@ -56,7 +73,22 @@ def prove_equivalent(tree, block, top, work):
     return result.returncode == 0
 
 
-def run_row(row, work, block, equivalent_top=None):
+def run_test(tree, test):
+    """The row's make target, with its whole process group ended on a time-out."""
+    process = subprocess.Popen(["make", "-s", test, "BUILD=build"], cwd=tree, text=True,
+                               stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                               start_new_session=True)
+    try:
+        stdout, stderr = process.communicate(timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        # Killing make alone leaves the simulator running.
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, stdout + stderr
+
+
+def run_row(row, work, block, equivalent=None):
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -82,26 +114,25 @@ def run_row(row, work, block, equivalent_top=None):
 
     if not build_ok(tree, block):
         return "does not build"
-    try:
-        result = subprocess.run(["make", "-s", row["test"], "BUILD=build"], cwd=tree,
-                                capture_output=True, text=True, timeout=TIMEOUT_S)
-    except subprocess.TimeoutExpired:
+    returncode, log = run_test(tree, row["test"])
+    if returncode is None:
         return "time-out"
-    log = result.stdout + result.stderr
     (work / f"{row['id']}.log").write_text(log)
-    if result.returncode == 0:
+    if returncode == 0:
         outcome = "survived"
     elif VERDICT.search(log):
         outcome = "killed"
     else:
         # A failing make with no failed check in its log is a build or tool error.
         outcome = "no verdict"
-    if outcome == "survived" and equivalent_top:
+    if outcome == "survived" and equivalent:
         proof = work / f"{row['id']}-eqy"
         if proof.exists():
             shutil.rmtree(proof)
         proof.mkdir()
-        outcome = "equivalent (eqy)" if prove_equivalent(tree, block, equivalent_top, proof) \
+        top, blackboxes = equivalent
+        outcome = "equivalent (eqy)" \
+            if prove_equivalent(tree, block, top, proof, blackboxes, path) \
             else "survived (eqy found a difference)"
     shutil.rmtree(tree)
     return outcome
@@ -122,12 +153,14 @@ def main():
     if waiver_file.exists():
         with waiver_file.open() as handle:
             waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
-    # Survivors named here are proved equal to the design by eqy on the module given.
+    # Survivors named here are proved equal to the design by eqy on the module given, with the
+    # optional blackbox column's modules read as black boxes.
     equivalents = {}
     equivalent_file = ROOT / "dv" / "mutants" / f"{args.block}_equivalent.csv"
     if equivalent_file.exists():
         with equivalent_file.open() as handle:
-            equivalents = {row["id"]: row["top"] for row in csv.DictReader(handle)}
+            equivalents = {row["id"]: (row["top"], (row.get("blackbox") or "").split())
+                           for row in csv.DictReader(handle)}
     with table.open() as handle:
         rows = list(csv.DictReader(handle))
     units = set(filter(None, args.units.split(",")))
