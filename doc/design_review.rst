@@ -337,3 +337,85 @@ the specification were fixed before the RTL changed.
      - Closing a job whose marker is placed records the error only
      - ``kvq-late-page-error`` (page errors on the last page of one-page jobs
        back to back), ``make formal`` (reader ring: one marker per job)
+
+Top-p sampler
+-------------
+
+The sampler's plan was reviewed in the same way by a reviewer who had no part
+in it, for ordinary operation, for limits, errors and mode changes, and for
+budgets. The budgets held: about 66,500 cycles for the standard sample job,
+8,480 a job for the standard batch and 17,090 for the greedy job, the widths
+of bin sums (46 bits), counts (15), Z (50) and u × S (82), and the one-cycle
+loops at 400 MHz. The plan was fixed as below before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T17
+     - Histogram bins were zeroed only by the scan. The first job after reset
+       added onto the register files' contents, a job cut by a read error in
+       mid pass 2 left its sums for the next job, a fine level met coarse sums
+       above its bin, and a one-beat job that skipped pass 3 let the next
+       job's pass 2 start while a clearing scan ran
+     - Serious
+     - A valid bit per bin in flops, reset to zero and cleared with the lane
+       totals in one cycle when a level's first beat enters. An invalid bin
+       reads as zero and is written, not added to. The scan stops at the
+       target, and the next level's updates start after it
+     - ``test-topp-hist`` and ``test-topp-hist-random-start`` (level
+       restarts after a cut, garbage in the register files),
+       ``topp-random-start``, ``topp-smoke`` (a top-p job first after reset),
+       ``topp-reset-passes``, ``topp-read-errors``, ``topp-changed`` and
+       ``topp-changed-cases`` (good jobs after cuts in passes 2 and 3),
+       ``topp-lengths`` and ``topp-skips`` (one-beat rows back to back),
+       ``make formal`` (one histogram lane: every update added once)
+   * - T18
+     - A greedy descriptor with p = 0 failed validation under the error rule
+       and returned the argmax under the definition
+     - Serious
+     - ``SCALE`` and ``TOP_P`` are checked for top-p jobs only
+     - ``topp-greedy-fields`` (greedy jobs with zero and out-of-range c, p
+       and u)
+   * - T19
+     - A skipped pass 3 wasted about 440 beats and a memory latency
+     - Minor
+     - The pass-3 reads already issued become pass 4, since they cover the
+       row in the same order, and a pass-4 sweep already begun is cut
+     - ``topp-skips`` (skips on long and short rows, bytes read checked),
+       ``test-topp-buffer`` (skips before and after the pass-4 sweep reached
+       the output)
+   * - T20
+     - c = 0 left x = −inf × 0 undefined
+     - Minor
+     - ``SCALE`` must be a positive normal FP32 value, and x = −inf excludes
+       the token
+     - ``topp-validation`` (c of ±0, subnormal, negative, infinite and NaN),
+       ``topp-scale-limits``, ``check-topp-model``
+   * - T21
+     - A row with no finite logit never forms m, and its pass-2 beats waited
+       at the buffer's output for ever
+     - Minor
+     - Beats of a cut job are dropped without waiting for their hold
+     - ``topp-no-finite``, ``topp-nonfinite-next``, ``topp-changed`` and
+       ``topp-changed-cases`` (each followed by good jobs),
+       ``test-topp-buffer`` (drops of held passes), ``make formal`` (buffer:
+       no beat of a cut job delivered, bounded at 14 cycles)
+   * - T22
+     - m's bits were undefined at ties of −0, +0 and subnormals
+     - Minor
+     - m is the logit at the argmax after the flush
+     - ``topp-zero-ties``, ``check-topp-model``
+   * - T23
+     - With 32 reads of 8 beats outstanding the stream ran at about 83% and
+       missed the sample and greedy targets
+     - Minor
+     - Up to 64 logits reads outstanding on one ID, and the memory model
+       accepts at least 64
+     - ``topp-standard`` (valid read beats from the first logits beat to the
+       last), ``topp-greedy``
