@@ -79,8 +79,9 @@ class shr_topp_memory_view extends shr_read_source;
         for (int lane = 0; lane < 16; lane++) begin
           int unsigned position;
           position = 16 * index + lane;
-          if (position < slot.length &&
-              burst.data[beat][32*lane+:32] !== slot.row.logit(sweep, position)) begin
+          if (position < slot.length && burst.data[beat][32*lane+:32] !== slot.row.logit(
+                  sweep, position
+              )) begin
             slot.row.override(sweep, position, burst.data[beat][32*lane+:32]);
             slot.served_changes++;
           end
