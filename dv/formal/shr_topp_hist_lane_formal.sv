@@ -128,7 +128,7 @@ module shr_topp_hist_lane_formal
       update_d1 <= update_valid_s1;
       update_d2 <= update_d1;
       update_d3 <= update_d2;
-      scan_d1 <= scan_read_valid;
+      scan_d1   <= scan_read_valid;
       if (level_clear_s1) begin
         shadow_valid <= 1'b0;
         shadow_total <= '0;
