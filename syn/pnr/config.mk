@@ -57,9 +57,14 @@ endif
 # power rails. With the macro placer's arrangements the router left 1,700 to
 # 1,900 violations at the pin edges of a few files, with halos of 2 and 5 um.
 # The files are placed in four columns instead, each pin edge facing a wide
-# channel of cells, and route clean.
+# channel of cells. On the core that 50% gives the histogram's current
+# netlist the columns left about 880 violations at the pin edges of the first
+# column, whose edge fell 3 nm from an M5 track. At 54% the core is the size
+# on which the columns first routed clean, and 14 violations are left (see
+# the README's known issues).
 ifeq ($(PNR_UNIT),topp_hist)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/topp_hist_macros.tcl
+export CORE_UTILIZATION = 54
 endif
 
 # TIMING REPAIR
