@@ -134,7 +134,178 @@ The AXI checker of the engine's testbench is bound to the engine's AXI unit
 and its reorder-buffer slots, so it does not apply here. The port rules
 above are checked by the testbench's monitor instead. The testbench sees no
 unit clock, so the wake and sleep timing and the idle rule of the
-specification's Power section are left to the block's bound checkers.
+specification's Power section are checked by the power monitor below.
+
+Power monitor
+-------------
+
+The power monitor (``shr_topp_power_monitor``) is bound to the top in every
+top-level test, so each run also checks the specification's Power section.
+It counts the rising edges of the five unit clocks and follows the ports as
+the quantizer's monitor does: reads, W bursts and B responses outstanding,
+the descriptors posted through ``DESC_TAIL`` and the records answered. It
+also watches the memory enables and the lanes' operand loads inside the
+block. Every miss is an assertion failure of the test, and the first 20 are
+printed with their edge. Edges of the free clock are counted from the edge
+of the event (the register write, or the last R beat or B) as edge 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rule
+     - Check
+   * - Reset
+     - All unit clocks tick on every edge in reset, including the two cycles
+       after ``rst_n`` rises, from the second edge of the reset on (the gate
+       may not be open on the first). None ticks on the first edge after it.
+   * - Wake
+     - While a posted descriptor has no answered record, ``ENABLE`` is set
+       and the block is not halted, all five tick on every edge from edge 2
+       after the write that posted it or set ``ENABLE``.
+   * - Work in flight
+     - All five tick on every edge with a read, W beat or B outstanding or an
+       AXI valid presented. They also tick while a descriptor read is
+       outstanding, or a descriptor answered OKAY has no answered record,
+       with ``ENABLE`` set or clear. A halt suspends this last rule until it
+       has drained.
+   * - Sleep
+     - With no job open and nothing outstanding, no unit clock ticks from
+       edge 3 after the last R beat or B until a write posts a descriptor.
+       The same holds while ``ENABLE`` is clear with descriptors posted and
+       none fetched, and once a halt has drained. The stop that ends a
+       halt's drain must come by edge 3 too.
+   * - Together
+     - The five clocks tick on the same edges.
+   * - ``STATUS.ASLEEP``
+     - A read of 1 allows no unit clock edge until the next write of
+       ``DESC_TAIL`` or ``CTRL``. A read of 0 needs a unit clock edge on the
+       edge before the read, on its edge or on the next.
+   * - Idle enables
+     - On every edge without a unit clock edge, and on every idle edge of
+       the sleep rule, the chip enables of the four ``fakeram7_256x256``
+       macros of the landing FIFO, the read and write enables of the 16
+       ``fakeregfile_128x64`` histogram files and every lane operand load
+       are low.
+   * - Histogram files
+     - A lane's read enable is high only on the edge after a pass-2 or
+       pass-3 beat with that lane keyed, or the first beat of a level,
+       reached the histogram, or while the bin scan runs. Its write enable is
+       high only three edges after such a keyed beat. Pass-1 and pass-4 beats
+       never reach the histogram, so while they are the only work every file
+       stays disabled.
+   * - Landing FIFO
+     - A macro write comes only on the edge after a logits R beat. A macro
+       read is followed two edges later by a beat on ``buffer_lanes_beat``,
+       unless a cut or skip comes in between.
+   * - Operand loads
+     - At most 2% more loads than uses, over the test (below).
+   * - Taps
+     - A test fails when an operand bank, the FIFO macros or the histogram
+       files show no enable at all while their beats went by, because the
+       monitor would then no longer see the design.
+
+Operand loads
+~~~~~~~~~~~~~
+
+Each bank of operand registers is held against the beats that use it. The
+compare tree's leaves (``in_valid`` of ``shr_topp_lanes_max``) are held
+against delivered pass-1 beats. The 16 subtractors (``shr_fp32_add``) and
+the 16 multipliers (``shr_fp32_mul``) are held, each as one bank, against
+delivered beats of passes 2 to 4. An edge counts once for a bank when any of
+its lanes loads, and beats are counted from ``buffer_lanes_beat`` on every
+edge out of reset. We count the banks apart because the multiplier loads
+three edges after the subtractor, so a single count of edges with any load
+would charge every gap in the beat stream twice. The test fails when the
+loads exceed the uses by more than 2%, the specification's target.
+
+At the end of every test the monitor prints the figures, with the loads line
+in this form::
+
+  power: standard: lane operand loads on 114688 edges against 114688 edges with a beat that uses them, 0.000% over (target at most 2%)
+
+It then prints the loads of each bank, the edges with a FIFO macro or a
+histogram file enabled, the worst wake and sleep edges with their counts,
+the stop edge of each halt, and the edges run, the idle edges checked and the
+misses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 15 15 12 10 10 12
+
+   * - Target
+     - Loads
+     - Uses
+     - Over
+     - Wake
+     - Sleep
+     - Halt stop
+   * - ``topp-standard``
+     - 114,688
+     - 114,688
+     - 0.000%
+     - 2
+     - 2
+     -
+   * - ``topp-batch``
+     - 917,504
+     - 917,504
+     - 0.000%
+     - 2
+     - 2
+     -
+   * - ``topp-greedy``
+     - 16,384
+     - 16,384
+     - 0.000%
+     - 2
+     - 2
+     -
+   * - ``topp-random-mix-1``
+     - 55,422
+     - 55,422
+     - 0.000%
+     - 2
+     - 2
+     -
+   * - ``topp-fatal-windows``
+     - 8,647
+     - 8,647
+     - 0.000%
+     - 2
+     - 2
+     - 3
+   * - ``topp-reset``
+     - 3,821
+     - 3,823
+     - −0.052%
+     - 2
+     - 2
+     -
+   * - ``topp-reset-passes``
+     - 45,180
+     - 45,198
+     - −0.040%
+     - 2
+     - 2
+     -
+
+Wake, sleep and halt stop are the worst edges over the test, against bounds
+of 2, 3 and 3. In the two reset tests the resets cut multiplier loads whose
+subtractor had already loaded. The other 35 tests of the suite also show
+0.000%, and every wake and sleep of the suite came on edge 2. Of the 15
+halts in the suite, one in ``topp-fatal-windows`` stopped on edge 3 and the
+rest on edge 2.
+
+Not exercised
+~~~~~~~~~~~~~
+
+- No test clears ``ENABLE`` while descriptors are held or posts descriptors
+  with ``ENABLE`` clear. The monitor checks both cases, but the suite never
+  reaches them.
+- The bin scan reads up to seven bins of every histogram file past the bin
+  that reaches the target, since the stop is decided at the end of the scan's
+  pipeline. The monitor counts these reads as part of the scan.
 
 Tests
 -----
