@@ -673,8 +673,8 @@ task check_first_failure(string what);
     env.registers.check(TOPP_REG_ERR_INFO, 32'd0, 32'h0000_0001);
     env.registers.write(TOPP_REG_ERR_INFO, 32'd0);
   end else begin
-    // Verilator evaluates a member of a null handle in a conditional expression,
-    // so the job's fields are read only under an if.
+    // The job's fields are read only under an if, because one of the two
+    // simulators reads a member of a null handle in a conditional expression.
     int number = -1;
     int tag = 0;
     if (failure_job != null) begin
