@@ -60,8 +60,9 @@ endif
 # channel of cells. On the core that 50% gives the histogram's current
 # netlist the columns left about 880 violations at the pin edges of the first
 # column, whose edge fell 3 nm from an M5 track. At 54% the core is the size
-# on which the columns first routed clean, and 14 violations are left (see
-# the README's known issues).
+# on which the columns first routed clean, and with the two files of each
+# pair abutting exactly, 2 violations are left (see the README's known
+# issues).
 ifeq ($(PNR_UNIT),topp_hist)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/topp_hist_macros.tcl
 export CORE_UTILIZATION = 54

@@ -37,7 +37,13 @@ if {$gap < 0} {
 }
 
 # Pins sit on the left edge at R0 and on the right edge at MY.
-set pair_centres [list [expr {$core_left + 0.25 * $core_width}] [expr {$core_left + 0.75 * $core_width}]]
+# Each pair meets at a centre on the database grid, so that the two files
+# abut exactly. A centre off the grid rounded the two edges apart by 1 nm,
+# which left metal-spacing violations between the pair.
+set pair_centres {}
+foreach share {0.25 0.75} {
+  lappend pair_centres [expr {round(($core_left + $share * $core_width) * $dbu) / double($dbu)}]
+}
 foreach entry [lsort -integer -index 0 $macros] {
   lassign $entry lane inst
   set column [expr {$lane / 4}]
