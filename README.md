@@ -7,9 +7,11 @@ page 0 and the four most recent, and runs exact BF16 attention with FP32
 accumulation over only those pages for up to four query heads. Append jobs
 fold a new key into its page's summary. This is release 1.0 of the engine.
 
-The repository also holds Shrike-KVQ, an FP8 quantizer for KV-cache pages
-with its own top (`shr_kvq`). The two blocks share the cells in `rtl/common`
-and the testbench pieces in `dv/common`, and each can be used alone.
+The repository also holds two companion blocks, each with its own top:
+Shrike-KVQ, an FP8 quantizer for KV-cache pages (`shr_kvq`), and Shrike-TOPP,
+a top-p sampler over a logits row of up to 262,144 entries (`shr_topp`). The
+three blocks share the cells in `rtl/common` and the testbench pieces in
+`dv/common`, and each can be used alone.
 
 ## Shrike-ATTN engine
 
@@ -125,18 +127,82 @@ its NumPy check `doc/kvq/models.rst`, and the test plan
 `doc/kvq/test_plan.rst`. The quantizer's review findings are in
 `doc/design_review.rst` and its proofs in `doc/formal.rst`.
 
+## Shrike-TOPP sampler
+
+The sampler reads one row of up to 262,144 FP32 logits a job and returns one
+token drawn by top-p (nucleus) sampling at the job's temperature, or the
+argmax for a greedy job. It has its own top (`shr_topp`) with the same kinds
+of port as the other blocks: one AXI4 manager (512-bit data, 40-bit
+addresses, 7-bit IDs), one APB4 subordinate and one level interrupt, on one
+clock. A row does not fit on chip, so the block reads it once per pass, up to
+four times, at one 16-logit beat a cycle. This is release 0.9 of the sampler
+(see the known issues).
+
+```
+             APB                 AXI4 manager
+              |          AR            R                    AW, W, B
+       +------+-----+  +--------+  +-------------+              |
+irq <--| front end  |->| reader |->|   buffer    |              |
+       | regs, jobs,|  | passes,|  | landing FIFO|              |
+       | records    |<-| bursts |<-| side queue, |              |
+       +-----+------+  +----^---+  | holds, drops|              |
+             |   ^          | cuts +------+------+              |
+             |   |          | skips       | beats               |
+             |   |     +----+-----+ +-----v------+              |
+             |   |     | selector |<|   lanes    |              |
+             |   |     | r, token | | max, keys, |              |
+             |   |     +----^-----+ | weights    |              |
+             |   |          |       +-----+------+              |
+             |   |          | Z, k* +-----v------+              |
+             |   +- results +-------| histogram  |              |
+             +-- records ---------> | bins, scans|  ------------+
+                                    +------------+
+```
+
+### Features
+
+- Top-p and greedy jobs from a descriptor ring, four jobs in flight, records
+  on a completion ring, the common register layout and interrupt causes
+  (register header in `sw/shr_topp_regs.h`), with the front end built from
+  the cells in `rtl/common`.
+- Four passes for a top-p job: the maximum and argmax, a coarse histogram of
+  128 bins with Z and the target, a fine histogram of the threshold bin for
+  k*, S and the nucleus count, and the sample. Pass 3 is skipped when the
+  threshold bin holds one token, and its reads are used as pass 4. Pass 4
+  stops at the sampled token.
+- Exact integer arithmetic after the key: keys from the engine's FP32 adder
+  and multiplier, weights from a generated 512-entry table, sums of up to 50
+  bits, and one shared multiplier for the target and the draw.
+- One read stream on one ID: 8-beat bursts that end at 512-byte boundaries,
+  up to 64 reads outstanding, a 512-beat landing FIFO on one-port macros with
+  room reserved at issue, so `rready` never waits, holds at pass boundaries
+  and drops of cut jobs without waiting for their hold.
+- 16 lane histograms on 1R1W register files with a valid bit per bin in
+  flops, same-bin forwarding and a scan that stops at the target.
+- Validation of every descriptor field, read errors in any pass, non-finite
+  and all-masked rows, and changed logits, each with its status and the pass
+  in which it ended; the engine's fatal halt for descriptor read and record
+  write errors.
+- A clock gate per unit, with every macro enable low while idle.
+
+The specification is `doc/topp/interface.rst`, the unit structure
+`doc/topp/microarchitecture.rst` with the unit notes beside it, the model and
+its NumPy check `doc/topp/models.rst`, and the test plan
+`doc/topp/test_plan.rst`. The sampler's review findings are in
+`doc/design_review.rst`.
+
 ## Running
 
 ```
-make lint test elab      # lint and formatting, every unit and top-level test of both blocks, the design-read check
-make mutants             # the deliberate test bugs of both blocks against their tests
+make lint test elab      # lint and formatting, every unit and top-level test of the three blocks, the design-read check
+make mutants             # the deliberate test bugs of the three blocks against their tests
 make formal              # the proofs at small sizes
-make coverage            # line, branch and cover-point coverage of both blocks' suites
+make coverage            # line, branch and cover-point coverage of the three blocks' suites
 ```
 
 CI (`.ci/run`) installs lcov and the Python packages in `dv/requirements.txt`,
 then runs these four commands. The test suites are described in
-`dv/README.rst` and `doc/kvq/test_plan.rst`.
+`dv/README.rst`, `doc/kvq/test_plan.rst` and `doc/topp/test_plan.rst`.
 
 Outside CI:
 
@@ -154,6 +220,8 @@ make gls-smoke gls-reset # the synthesized netlist in simulation, and leaving re
 make gls-kvq-smoke gls-kvq-reset                      # the same for the quantizer
 make power               # report_power of the standard job's windows
 make power-kvq           # the same for the standard quantize job
+make synth-topp pnr-topp eqcheck-topp eqcheck-routed-topp eqcheck-top-topp   # the same steps for the sampler
+make gls-topp-smoke gls-topp-reset power-topp
 ```
 
 The tools, their versions and which one runs each step are listed in
@@ -215,6 +283,30 @@ The unit clocks start on the second edge after a posting write and stop by
 the second edge after the last R beat or B response, against a bound of three
 (`make kvq-power`). After a halt they stop by the third edge
 (`make kvq-desc-error-window`, `make kvq-fatal-descriptor`).
+
+### Sampler jobs
+
+The standard sample job (V = 262,144, T = 1.0, p = 0.9, u = 2^32 − 1, all
+four passes), the standard batch (64 rows of 32,768 posted together) and a
+greedy job of 262,144, each against the 300-cycle memory with no
+backpressure (`make topp-standard`, `make topp-batch`, `make topp-greedy`).
+
+| Figure | Target | Measured |
+|---|---|---|
+| Standard job, doorbell to completion record | at most 70,000 cycles | 66,326 cycles |
+| Cycles with a valid read beat, first logits beat to last | at least 95% | 100.00% of 65,536 |
+| Bytes read over the passes run and the descriptor | within 1% | 4,194,368, equal |
+| Standard batch, doorbell to the last record | at most 9,000 cycles a job | 8,400.4 cycles a job |
+| Greedy job of 262,144 | at most 17,500 cycles | 17,044 cycles |
+| Bytes written | the records | 64 a job, equal |
+| Records (token, argmax, m, nucleus, pass, status) | equal to the model | equal on every job of every test |
+| Lane operand loads over beats that use them (`make topp-power`) | at most 2% more | 0.000% more |
+| Unit clock edges while idle (every test) | none | 0 |
+
+The pass holds of the standard job leave no gap in the R beats, because the
+landing FIFO keeps 512 beats of room. The unit clocks start on the second
+edge after a posting write and stop by the second edge after the last R beat
+or B response, against a bound of three.
 
 ### Verification
 
@@ -297,6 +389,31 @@ netlist of `make synth-kvq` runs the smoke test with the same result and
 cover-point lines as the RTL (`make gls-kvq-smoke`), and from unknown state it
 leaves reset with every control output known (`make gls-kvq-reset`).
 
+The sampler (`make synth-topp`) synthesizes to 187,233 cells, 30,554
+registers and 40,470 um² with 4 × fakeram7_256x256 (the landing FIFO) and
+16 × fakeregfile_128x64 (the histogram), and the worst slack of its path
+report is +231.1 ps, in the selector's shared multiplier. It is laid out the
+same way (`make pnr-topp`), unit by unit at full size from the same config
+and SDC and the unit netlists of `make synth-topp-units`.
+
+| Unit | Cells | Area (um²) | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
+|---|---|---|---|---|---|---|---|---|
+| Front end | 16,085 | 2,189 | 0 | +466.9 | +42.0 | +581.4 | +17.3 | proved |
+| Stream reader | 2,073 | 270 | 0 | +793.2 | +34.5 | +878.3 | +19.0 | proved |
+| Stream buffer (4 macros) | 25,098 | 14,586 | 0 | +729.8 | +30.6 | +852.8 | +12.9 | proved |
+| Lanes | 97,259 | 11,547 | 0 | +706.5 | +30.1 | +871.9 | +13.4 | proved |
+| Histogram (16 register files) | 48,126 | 11,224 | 2 | +520.4 | +44.4 | +839.9 | +16.3 | proved |
+| Selector | 18,255 | 2,433 | 0 | +358.8 | +43.6 | +869.5 | +18.7 | proved |
+
+Every net is routed and every port has a minimum and a maximum delay. The
+histogram fails the layout gate on its 2 router DRC violations (see the
+known issues). Every synthesized unit netlist is proved equal to its RTL
+(`make eqcheck-topp`), the routed ones too (`make eqcheck-routed-topp`), and
+the top level with its six units as black boxes (`make eqcheck-top-topp`).
+The netlist of `make synth-topp` runs the smoke test with the same result and
+cover-point lines as the RTL (`make gls-topp-smoke`), and from unknown state
+it leaves reset with every control output known (`make gls-topp-reset`).
+
 ### Power
 
 `make power` runs OpenSTA's `report_power` at the slow corner on each unit's
@@ -342,6 +459,25 @@ placeholders. Figures in mW:
 | Page reader | 3.36 | 0.061 | 3.35 |
 | Front end | 2.04 | 2.038 | 2.04 |
 | Quantizer, sum of units | 38.23 | 4.323 | 38.09 |
+
+`make power-topp` does the same for the sampler on the `make synth-topp`
+netlist, from one window of 1,000 cycles in each of the standard sample job's
+four passes and an idle window after the job with every unit clock stopped.
+The job average weights each pass window by its 16,384 cycles and the other
+790 of the job's 66,326 at idle power. The figures leave out the same as the
+quantizer's. The histogram's register files take 36.5 mW of its figure in
+every pass, because their placeholder library charges the clock pins on every
+edge whatever the enables. Figures in mW:
+
+| Unit | Pass 1 | Pass 2 | Pass 3 | Pass 4 | Idle | Job average |
+|---|---|---|---|---|---|---|
+| Histogram (16 register files) | 40.01 | 42.99 | 40.05 | 40.10 | 2.136 | 40.33 |
+| Lanes | 4.01 | 36.85 | 36.93 | 36.84 | 0.170 | 28.32 |
+| Stream buffer (4 macros) | 7.57 | 7.56 | 7.56 | 7.57 | 0.554 | 7.48 |
+| Selector | 1.11 | 2.17 | 2.18 | 2.72 | 0.032 | 2.02 |
+| Front end | 1.32 | 1.32 | 1.32 | 1.32 | 1.324 | 1.32 |
+| Stream reader | 0.17 | 0.17 | 0.17 | 0.17 | 0.003 | 0.17 |
+| Sampler, sum of units | 54.18 | 91.06 | 88.20 | 88.72 | 4.219 | 79.63 |
 
 `syn/README.rst` has the method and what each figure annotates.
 
@@ -448,3 +584,49 @@ Quantizer:
   limits are, from the AXI port.
 - Two deliberate test bugs, M13 and M29, survive because they are equivalent
   in the block, and are waived with their reasons rather than proved.
+
+Sampler:
+
+- This is release 0.9 of the sampler (`VERSION` reads 0x0000_0009), because
+  one unit's layout does not pass its gate. The histogram's layout
+  (`make pnr-topp-hist`) leaves 2 router DRC violations (end-of-line
+  keep-outs on M5 beside the pin edge of its first register-file column),
+  with every net routed and positive setup and hold at both corners. Its 16
+  register files are placed in columns by `syn/pnr/topp_hist_macros.tcl`,
+  which routed clean on the histogram before its read data gained a
+  register. On the larger netlist the same columns left about 885
+  violations at the config's 50% core, 883 at 40%, 3,627 with the pin edges
+  moved half an M5 track, 14 at 54%, and 2 at 54% once the two files of each
+  pair abut exactly, which is the layout the config and script now give.
+  The other five units pass every layout check.
+- The units are laid out one at a time, as for the other blocks, and not
+  assembled into one layout. No DRC or LVS deck has been run beyond the
+  router's own checks. The gate-level runs are functional only.
+- The power figures leave out the clock tree, the wires, the top level's
+  cells and glitches. The histogram's register files come from the
+  platform's placeholder Liberty, which charges their clock pins on every
+  edge whatever their enables, so the figure cannot show the enable gating
+  that the power monitor checks in simulation.
+- The proofs run one unit at a time and show no progress. The buffer proof
+  is bounded at 14 cycles, because its FIFO and side queue take their sizes
+  from the package, and one histogram lane is proved, not the scan or the
+  sums across lanes.
+- The scan reads up to seven bins of every register file past the bin that
+  reaches the target, because its stop is known only at the end of its
+  pipeline. These reads are counted as scan work.
+- The lanes hold 16 copies of the 512-entry weight table as logic, about
+  half of the lanes' cells.
+- Two rules of the Power section are checked by the power monitor but never
+  reached by a test: clearing `ENABLE` while descriptors are held, and
+  posting with `ENABLE` clear. A write of `ERR_INFO` in the cycle of a new
+  capture cannot be told apart at the ports from one a cycle later, and the
+  specification gives no latency from a `DESC_TAIL` write to the descriptor
+  read, so neither is checked to the cycle.
+- The engine's AXI protocol checker is tied to the engine's AXI unit, so the
+  sampler's port rules are checked by its testbench's monitor instead.
+- Verilator folds the returns of two small functions (the reader's next
+  pass and the lanes' order word) into one expression and drops four
+  branch counters, so those points read as not covered although they run.
+- A coarse scan cannot stop at its last bin at the top level, because keys
+  from 15,873 up weigh 0, so that case is covered by the histogram's unit
+  testbench only.
