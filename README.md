@@ -312,13 +312,15 @@ or B response, against a bound of three.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests of both blocks, directed and constrained random | `make test` | all pass but the engine's `top-fatal`, on the known-issue list |
+| Unit and top-level tests of the three blocks, directed and constrained random | `make test` | all pass but the engine's `top-fatal`, on the known-issue list |
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
-| Proofs, engine and quantizer | `make formal` | 18 of 18 (10 engine, 8 quantizer), 47 s |
+| Sampler's deliberate test bugs | `make mutants-topp` | 28 of 30 killed, M28 and M30 proved equivalent by eqy, none waived |
+| Proofs | `make formal` | 23 of 23 (10 engine, 8 quantizer, 5 sampler), 47 s and 39 s |
 | Lines and branches, engine units | `make coverage` | 99.5% of lines (2,539 of 2,552), 99.0% of branches (3,890 of 3,929) |
 | Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,156), 99.9% of branches (1,173 of 1,174) |
-| Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127 |
+| Lines and branches, sampler units | `make coverage` | 99.8% of lines (1,743 of 1,747), 99.8% of branches (1,876 of 1,879) |
+| Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127, sampler 85 of 85 |
 
 Every engine unit is at 95% or more of its lines and branches; the lowest is the
 multiply array's branches at 95.0%. Every quantizer unit is at 100% of its
@@ -326,9 +328,14 @@ lines and all but one at 100% of its branches (see the known issues). Three
 default arms that cannot run are excluded, one in the engine's top-k selector
 and two in the common cells that both blocks use, each with its reason in
 `dv/coverage/exclusions.txt`. The proofs are
-described in `doc/formal.rst`. The engine's reorder buffer and heap checks and
-the quantizer's block-table queue check are bounded (see the known issues);
-the quantizer's other proofs are unbounded.
+described in `doc/formal.rst`. The engine's reorder buffer and heap checks,
+the quantizer's block-table queue check and the sampler's buffer check are
+bounded (see the known issues); the other proofs are unbounded. Every
+sampler unit is at 98% or more of its lines and branches, with no exclusion
+of its own; the lowest is the stream reader's lines at 98.0%, where
+Verilator counts three arms of a function that do run as not covered (see
+the known issues). CI (`.ci/run`) ran all four commands for the three blocks
+in 32 minutes on an 8-core machine.
 
 ### Implementation
 
