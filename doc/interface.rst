@@ -82,9 +82,9 @@ its AW. Read IDs are the reorder-buffer slot numbers (0 to 63).
 Up to 64 reads can be outstanding. The block accepts R beats of different IDs
 in any order and interleaved. ``bready`` is low from reset until the unit
 clocks first run (see Power) and high from then on, also while the clocks are
-stopped. ``rready``
-falls only for a few cycles, one beat before a write skid buffer of the reorder
-buffer could overflow.
+stopped. ``rready`` is also low until the unit clocks first run. From then on
+it is low for at most one consecutive cycle, one beat before a write skid
+buffer of the reorder buffer could overflow.
 
 Reset
 ~~~~~
@@ -93,23 +93,24 @@ Reset
 two-flop synchronizer. It is the reset of the AXI and APB interfaces too, so the
 memory system must be reset with the block: transactions outstanding at reset
 are abandoned, and a response that arrives for them afterwards is a protocol
-violation. While the block is in reset, including the two cycles after
-``rst_n`` rises, ``arvalid``, ``awvalid``, ``wvalid``, ``rready``, ``bready``,
-``pready``, ``pslverr`` and ``irq`` are low. An APB access started in that time
-is held with ``pready`` low and completes once the block is out of reset. After
-reset every register has its reset value, no job is in flight and the unit
-clocks are stopped.
+violation. From the assertion of ``rst_n``, ``arvalid``, ``awvalid``,
+``wvalid``, ``rready``, ``bready``, ``pready``, ``pslverr`` and ``irq`` are low
+at every rising edge of ``clk`` up to the third after ``rst_n`` rises. An APB
+access started before then is held with ``pready`` low and completes at the
+fourth. After reset every register has its reset value, no job is in flight
+and the unit clocks are stopped.
 
 Registers
 ---------
 
 Registers are 32 bits wide at 4-byte offsets. Accesses complete with no wait
-states. A write must have all four ``pstrb`` bits set; a write with any other
-strobe pattern changes nothing and answers ``pslverr``. An access to an offset
-not listed answers ``pslverr`` and reads zero. A write to a read-only register
-is ignored and answers OKAY. ``pprot`` is ignored. Reserved bits read zero and
-ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
-``STATUS.ASLEEP``, so both rings are off until software programs them.
+states. A write must have all four ``pstrb`` bits set. A write to any register
+with any other strobe pattern changes nothing and answers ``pslverr``. An
+access to an offset not listed answers ``pslverr`` and reads zero. A write with
+all strobes set to a read-only register is ignored and answers OKAY. ``pprot``
+is ignored. Reserved bits read zero and ignore writes. Every register resets to
+zero except ``ID``, ``VERSION`` and ``STATUS.ASLEEP``, so both rings are off
+until software programs them.
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +138,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``STATUS``
      - RO
      - [0] ``BUSY``: a job in flight or a descriptor fetched or being fetched.
+       With ``ENABLE`` set and no halt under way, a posted descriptor counts
+       from the third edge after the write that posts it or sets ``ENABLE``.
        [1] ``HALTED``: fatal halt, cleared by writing ``ENABLE`` = 1.
        [2] ``ASLEEP``: unit clocks stopped. [6:4] ``IN_FLIGHT``: jobs in flight
    * - 0x010
@@ -160,7 +163,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``DESC_TAIL``
      - RW
      - [15:0] index after the last posted descriptor (doorbell). A value of
-       ``DESC_SIZE`` or more is ignored
+       ``DESC_SIZE`` or more is ignored and answers OKAY
    * - 0x024
      - ``COMP_BASE_LO``
      - RW
@@ -178,7 +181,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``COMP_HEAD``
      - RW
      - [15:0] index of the next record software will read. A value of
-       ``COMP_SIZE`` or more is ignored
+       ``COMP_SIZE`` or more is ignored and answers OKAY
    * - 0x034
      - ``COMP_TAIL``
      - RO
@@ -196,7 +199,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x050
      - ``ERR_ADDR_LO``
      - RO
-     - Address [31:0] of the first failing response since the last clear
+     - Address [31:0] of the burst of the first failing response since the
+       last clear
    * - 0x054
      - ``ERR_ADDR_HI``
      - RO
@@ -207,8 +211,9 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (tag of
        the job that issued the failing read or write, undefined for a
        descriptor read), [11:8] ``SOURCE``: read class or write client
-       (tables below). Any write clears the capture so that the next failure
-       is recorded
+       (tables below). Any write clears ``VALID`` so that the next failure is
+       recorded. The other fields and ``ERR_ADDR_*`` keep their values until
+       then
    * - 0x05C
      - ``FATAL_INFO``
      - RO
@@ -238,6 +243,14 @@ over a count in the same cycle. ``PERF_JOBS`` counts records answered OKAY. ``PE
 counts the cycles from the issue of a job's first pass-1 read to the receipt of
 its last selected page from the selector, and ``PERF_PASS2`` the cycles from
 the first pass-2 read to the issue of the job's last read.
+
+A read returns the register values of the cycle before ``pready`` rises,
+which is its setup phase, so it sees every change made at the edge that
+starts that cycle or earlier. A record's B handshake updates ``COMP_TAIL`` and
+``IRQ_STATUS.DONE`` or ``ERROR`` at the first edge after the handshake, a
+failing R beat or B response reaches the error capture registers at the second
+edge after its handshake, and ``STATUS.ASLEEP`` sets at the last edge at which
+the unit clocks tick before they stop.
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. A cause set in the same cycle
 as a write-one-to-clear of that bit stays set.
@@ -341,7 +354,7 @@ still written in job order.
 Completion record
 ~~~~~~~~~~~~~~~~~
 
-One 64-byte beat at ``COMP_BASE + 64 × index``.
+One 64-byte beat at ``COMP_BASE + 64 × index``. Bits not listed are zero.
 
 .. list-table::
    :header-rows: 1
@@ -365,9 +378,6 @@ One 64-byte beat at ``COMP_BASE + 64 × index``.
    * - 2
      - [13:0]
      - ``PAGES``: min(n, k + 5) for an attend that ends with status 0, else 0
-   * - 3 to 15
-     -
-     - zero
 
 Status codes
 ~~~~~~~~~~~~
@@ -448,14 +458,14 @@ The block issues every read of a job before any read of the next job. Within a
 job it reads:
 
 * the query, one 4-beat burst per head;
-* in pass 1, block-table beats 0 to floor((n − 5) / 16) in bursts of up to four
-  beats, each aligned to four beats, and one 8-beat summary read per scored
-  page in ascending page order;
-* in pass 2, for each selected page in ascending order, the block-table beat
-  that holds its entry unless the previous selected page's entry is in the
-  same beat, then its K and V as 8 bursts of 8 beats each. K and V bursts go
-  out in page order K(0), K(1), V(0), K(2), V(1), and so on to V(last), where
-  the numbers count selected pages. K and V of the last page are read whole
+* in pass 1, block-table beats 0 to floor((n − 5) / 16) in ascending order, in
+  bursts of up to four beats, each aligned to four beats, and one 8-beat
+  summary read per scored page in ascending page order;
+* in pass 2, the block-table beats that hold the selected pages' entries, each
+  once and in ascending order, and for each selected page in ascending order
+  its K and V as 8 bursts of 8 beats each. K and V bursts go out in page order
+  K(0), K(1), V(0), K(2), V(1), and so on to V(last), where the numbers count
+  selected pages. K and V of the last page are read whole
   even when it holds fewer than 16 valid tokens.
 
 The order of block-table reads against summary, K and V reads is not specified.
@@ -474,10 +484,10 @@ Append job
 ----------
 
 An append reads the block-table beat holding entry ``APPEND_PAGE``, then the
-key row (4 beats at ``K + 256 × APPEND_SLOT``) and, when the slot is not 0, the
-page's summary. It writes the summary back as one 8-beat burst. For slot 0 the
-new summary has min = max = key. Otherwise each channel's min and max are
-merged with the key by the BF16 rules below.
+key row (4 beats at ``K + 256 × APPEND_SLOT``) and then, when the slot is not
+0, the page's summary. It writes the summary back as one 8-beat burst. For
+slot 0 the new summary has min = max = key. Otherwise each channel's min and
+max are merged with the key by the BF16 rules below.
 
 Two appends, or an append and a later attend, on the same frame are ordered by
 job order: a summary read of a frame waits while an earlier append to that
@@ -490,11 +500,12 @@ Errors and halt
 ---------------
 
 A read that answers SLVERR or DECERR ends its job. The block stops issuing
-reads for the job, lets the reads already issued complete, writes no output and
-no summary, and ends the job with the status of the failing read that comes
-first in issue order. A job that fails this way can still write some or all of
-its page list. A page-list write error ends the job in the same way with its
-own status. An output or summary write error ends the job with its write
+reads for the job, lets the reads already issued complete, and writes no
+output and no summary. The first failing beat in issue order gives the status,
+with its own response. A job that fails this way can still write some or all
+of its page list. A page-list write error ends the job in the same way with its
+own status. A failing read gives the status also when a page-list write of the
+job fails. An output or summary write error ends the job with its write
 status. An address fault ends the job with ``ADDRESS_FAULT`` unless a read
 issued before it failed. Other jobs in flight are not affected. Every error is
 recorded in the error capture registers if they hold no earlier error, with the
@@ -503,6 +514,11 @@ tag of the job that issued the failing read or write in ``ERR_INFO.JOB``.
 A descriptor read error and a completion write error are fatal. The block stops
 fetching and dispatching, discards prefetched descriptors that were not taken
 into the job table, and sets ``DESC_HEAD`` to the first descriptor not taken.
+After a descriptor read error, at most one descriptor read follows the failing
+one, for the next ring entry. After a completion write error, descriptor reads
+are still presented up to the fifth edge after the failing B handshake when
+there is no AR backpressure and a read ID is free. Such a read is discarded,
+and its descriptor is read again when fetching resumes.
 Jobs already in the job table run to completion and write their records. When
 none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
@@ -536,14 +552,19 @@ Where requests meet
    * - Output write against page-list writes of the same job
      - The output waits for every page-list B response
    * - ``CTRL.ENABLE`` cleared with jobs in flight
-     - Fetching stops. Jobs in the job table and descriptors already fetched
-       complete
+     - Fetching stops. Descriptor reads are still presented up to the fourth
+       edge after the write when there is no AR backpressure and a read ID is
+       free. Their jobs run, like the jobs in the job table and the
+       descriptors already fetched
    * - Two jobs on the same output buffer
      - Written in job order
    * - Cause set against a write-one-to-clear
      - The cause stays set
    * - New failure against a write of ``ERR_INFO``
      - The new failure stays captured
+   * - A failing read and a failing write that reach the error capture in
+       one cycle
+     - The read is captured and the write is not
 
 Power
 -----
@@ -551,15 +572,14 @@ Power
 Every unit except the front end runs on its own gated clock. The clocks run
 while a descriptor is posted (with ``ENABLE`` set), being fetched or held, a
 job is in flight, or any read, W beat or B response is outstanding, and stop
-otherwise. They also run while the block is in reset (including the two
-cycles after ``rst_n`` rises), so that every unit's flops reset, and stop
-from the edge that ends it. All unit clocks start and stop
-together. They tick from the second
-edge after the register write that posts a descriptor or sets ``ENABLE`` with
-one posted, and no later than the third edge after the last R beat or B
-response they stop. Writes that post nothing (``CTRL`` with an empty ring, a
-``DESC_TAIL`` equal to ``DESC_HEAD`` or out of range, ``COMP_HEAD``, the
-interrupt registers) do not wake the block. No flop outside the front end is
+otherwise. They also tick at every edge while ``rst_n`` is low and at the
+first two after it rises, so that every unit's flops reset. All unit clocks
+start and stop together. They tick from the second edge after the register
+write that posts a descriptor or sets ``ENABLE`` with one posted, and no later
+than the third edge after the last R beat or B response they stop. Writes
+that post nothing (``CTRL`` with an empty ring, a ``DESC_TAIL`` equal to
+``DESC_HEAD`` or out of range, ``COMP_HEAD``, the interrupt registers) do not
+wake the block. No flop outside the front end is
 enabled while the block is idle, and the SRAM chip enables are low.
 
 Arithmetic
