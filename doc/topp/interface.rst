@@ -106,25 +106,26 @@ Reset
 two-flop synchronizer. It is the reset of the AXI and APB interfaces too, so
 the memory system must be reset with the block: transactions outstanding at
 reset are abandoned, and a response that arrives for them afterwards is a
-protocol violation. While the block is in reset, including the two cycles
-after ``rst_n`` rises, ``arvalid``, ``awvalid``, ``wvalid``, ``rready``,
-``bready``, ``pready``, ``pslverr`` and ``irq`` are low. An APB access started
-in that time is held with ``pready`` low and completes once the block is out
-of reset. After reset every register has its reset value, no job is in flight
-and the unit clocks are stopped. Nothing held in the histogram register files
-before a reset affects a later job.
+protocol violation. From the assertion of ``rst_n``, ``arvalid``, ``awvalid``,
+``wvalid``, ``rready``, ``bready``, ``pready``, ``pslverr`` and ``irq`` are
+low at every rising edge of ``clk`` up to the third after ``rst_n`` rises. An
+APB access started before then is held with ``pready`` low and completes at
+the fourth. After reset every register has its reset value, no job is in
+flight and the unit clocks are stopped. Nothing held in the histogram register
+files before a reset affects a later job.
 
 Registers
 ---------
 
-The register map is that of the attention engine and the quantizer.
-Registers are 32 bits wide at 4-byte offsets. Accesses complete with no wait
-states. A write must have all four ``pstrb`` bits set. A write with any other
-strobe pattern changes nothing and answers ``pslverr``. An access to an offset
-not listed answers ``pslverr`` and reads zero. A write to a read-only register
-is ignored and answers OKAY. ``pprot`` is ignored. Reserved bits read zero and
-ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
-``STATUS.ASLEEP``, so both rings are off until software programs them.
+The register map is that of the attention engine and the quantizer. Registers
+are 32 bits wide at 4-byte offsets. Accesses complete with no wait states. A
+write must have all four ``pstrb`` bits set. A write to any register with any
+other strobe pattern changes nothing and answers ``pslverr``. An access to an
+offset not listed answers ``pslverr`` and reads zero. A write with all strobes
+set to a read-only register is ignored and answers OKAY. ``pprot`` is ignored.
+Reserved bits read zero and ignore writes. Every register resets to zero
+except ``ID``, ``VERSION`` and ``STATUS.ASLEEP``, so both rings are off until
+software programs them.
 
 .. list-table::
    :header-rows: 1
@@ -145,15 +146,19 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x008
      - ``CTRL``
      - RW
-     - [0] ``ENABLE``: fetch descriptors. Descriptors already fetched are
-       still taken and run while it is clear. Cleared by the block on a fatal
-       halt. [1] ``CLEAR_COUNTERS``: write 1 to zero the performance
-       counters, reads 0
+     - [0] ``ENABLE``: fetch descriptors. After a write that clears it, at
+       most two descriptor reads are still presented, all by the third edge
+       after the write when there is no AR backpressure. Those descriptors,
+       like every one already fetched, are taken and run while it is clear.
+       Cleared by the block on a fatal halt. [1] ``CLEAR_COUNTERS``: write 1
+       to zero the performance counters, reads 0
    * - 0x00C
      - ``STATUS``
      - RO
      - [0] ``BUSY``: a job in flight, a record not yet answered, or a
-       descriptor fetched or being fetched.
+       descriptor fetched or being fetched. With ``ENABLE`` set and no halt
+       under way, a posted descriptor counts from the third edge after the
+       write that posts it or sets ``ENABLE``.
        [1] ``HALTED``: fatal halt, cleared by writing ``ENABLE`` = 1.
        [2] ``ASLEEP``: unit clocks stopped. [7:4] ``IN_FLIGHT``: jobs in flight,
        0 to 4
@@ -178,7 +183,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``DESC_TAIL``
      - RW
      - [15:0] index after the last posted descriptor (doorbell). A value of
-       ``DESC_SIZE`` or more is ignored
+       ``DESC_SIZE`` or more is ignored and answers OKAY
    * - 0x024
      - ``COMP_BASE_LO``
      - RW
@@ -196,7 +201,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``COMP_HEAD``
      - RW
      - [15:0] index of the next record software will read. A value of
-       ``COMP_SIZE`` or more is ignored
+       ``COMP_SIZE`` or more is ignored and answers OKAY
    * - 0x034
      - ``COMP_TAIL``
      - RO
@@ -224,8 +229,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``ERR_INFO``
      - RW
      - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [5:4] ``JOB`` (tag of
-       the job that issued the failing read, undefined for a descriptor read
-       or a completion write), [11:8] ``SOURCE``: 0 descriptor, 1 logits,
+       the job whose logits read or completion record failed, 0 for a
+       descriptor read), [11:8] ``SOURCE``: 0 descriptor, 1 logits,
        4 completion. Any write clears ``VALID`` so that the next failure is
        recorded. The other fields keep their values until then
    * - 0x05C
@@ -236,8 +241,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x060
      - ``PERF_PASSES``
      - RO
-     - Sum of ``PASS`` over the completion records issued, added in the cycle
-       the record is issued to the write channel
+     - Sum of ``PASS`` over the completion records, added at the edge at
+       which the record's AW is first presented
    * - 0x064
      - ``PERF_READ_BEATS``
      - RO
@@ -257,6 +262,16 @@ are ignored and answer ``pslverr``. The counters wrap at 2^32, and a clear
 wins over a count in the same cycle. ``PERF_READ_BEATS`` counts an R beat in
 the cycle after its handshake, so a beat accepted in the cycle of a clear is
 counted after it.
+
+A read returns the register values of the cycle before ``pready`` rises,
+which is its setup phase, so it sees every change made at the edge that
+starts that cycle or earlier. A record's B handshake updates ``COMP_TAIL`` and
+``IRQ_STATUS.DONE`` or ``ERROR`` at the edge of the handshake. A failure
+reaches the error capture registers at the edge of a failing B handshake, at
+the second edge after the R handshake of a failing descriptor beat and at the
+third after that of a failing logits beat. ``STATUS.ASLEEP`` sets at the last
+edge at which the unit clocks tick before they stop, and clears at the edge
+before they tick again.
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. A cause set in the same cycle
 as a write-one-to-clear of that bit stays set.
@@ -282,10 +297,10 @@ a completion slot for every job when the job enters the job table and never
 holds more than ``COMP_SIZE`` − 1 unread records plus reserved slots,
 counting from ``COMP_HEAD``. When no slot is free, dispatch waits and nothing
 is overwritten. A job's record is issued once the job has its result and
-every read of the job has returned. Its tag is free again once the record has
-been issued on the write channel, so a later job can take the tag before the
-record's write response returns. ``IN_FLIGHT`` counts jobs from their entry
-into the job table until their record is issued.
+every read of the job has returned. Its tag is free again once its record's
+AW has been presented, so a later job can take the tag before the record's
+write response returns. ``IN_FLIGHT`` counts jobs from their entry into the
+job table until their record's AW is presented.
 
 Descriptor
 ~~~~~~~~~~
@@ -569,15 +584,19 @@ not affected.
 Fatal errors
 ~~~~~~~~~~~~
 
-A descriptor read error and a completion write error are fatal. The block
-stops fetching new descriptors. After a descriptor read error, every
-descriptor ahead of the failed one in ring order is taken into the job table
-as usual, and the beats of the failed descriptor and of every later one are
-discarded, so ``DESC_HEAD`` ends at the failed descriptor. After a completion
-write error, prefetched descriptors that were not yet taken into the job
-table are discarded, and ``DESC_HEAD`` is the first descriptor not taken.
-Jobs in the job table run to completion and write their records. When none
-is left, every record has been answered and no descriptor read is
+A descriptor read error and a completion write error are fatal, and the block
+stops fetching new descriptors. At most two descriptor reads are still
+presented after the handshake of the failing beat or B response. Without AR
+backpressure they are presented by the fourth edge after a failing descriptor
+beat and by the third after a failing B response. Their beats are discarded,
+and those descriptors are read again after recovery. After a descriptor read
+error, every descriptor ahead of the failed one in ring order is taken into
+the job table as usual, and the beats of the failed descriptor and of every
+later one are discarded, so ``DESC_HEAD`` ends at the failed descriptor. After
+a completion write error, prefetched descriptors that were not yet taken into
+the job table are discarded, and ``DESC_HEAD`` is the first descriptor not
+taken. Jobs in the job table run to completion and write their records. When
+none is left, every record has been answered and no descriptor read is
 outstanding, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
 completion slot. A failed completion slot is counted in ``COMP_TAIL`` like a
@@ -619,11 +638,15 @@ Where requests meet
      - The job's status is not affected
    * - A job ends while later jobs wait for a tag
      - The waiting job takes the freed tag in a later cycle, while the
-       ended job's record may still wait for its write response
+       ended job's record may still wait for its AW handshake and its write
+       response
    * - Cause set against a write-one-to-clear
      - The cause stays set
    * - New failure against a write of ``ERR_INFO``
      - The new failure stays captured
+   * - Failures that reach the error capture at one edge
+     - A descriptor read is kept over a logits read, and a logits read over a
+       completion write
 
 Power
 -----
@@ -631,12 +654,12 @@ Power
 Every unit except the front end runs on its own gated clock. The clocks run
 while a descriptor is posted (with ``ENABLE`` set), being fetched or held, a
 job is in flight, or any read, W beat or B response is outstanding, and stop
-otherwise. They also run while the block is in reset (including the two
-cycles after ``rst_n`` rises), so that every unit's flops reset, and stop from
-the edge that ends it. All unit clocks start and stop together. They tick
-from the second edge after the register write that posts a descriptor or sets
-``ENABLE`` with one posted, and no later than the third edge after the last R
-beat or B response they stop. Writes that post nothing do not wake the block.
+otherwise. They also tick at every edge while ``rst_n`` is low and at the
+first two after it rises, so that every unit's flops reset. All unit clocks
+start and stop together. They tick from the second edge after the register
+write that posts a descriptor or sets ``ENABLE`` with one posted, and no later
+than the third edge after the last R beat or B response they stop. Writes that
+post nothing do not wake the block.
 No flop outside the front end is enabled while the block is idle, and every
 SRAM and register-file enable is low. A histogram register file is enabled
 only on a cycle that updates or scans it, and never in pass 1 or pass 4. A
