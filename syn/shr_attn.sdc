@@ -12,16 +12,39 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT GROUPS
+# A unit port that is also a port of the block (the APB, the AXI manager and
+# the interrupt) is a chip port.
 set reset_port [get_ports rst_n]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
 set data_outputs [all_outputs]
+set chip_port_patterns {apb_* m_axi_* irq}
+
+# The ports of a list whose names match a pattern (chip 1) or match none (chip 0).
+proc select_ports {ports patterns chip} {
+  set selected {}
+  foreach port $ports {
+    set name [get_full_name $port]
+    set matched 0
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        set matched 1
+        break
+      }
+    }
+    if {$matched == $chip} {
+      lappend selected $port
+    }
+  }
+  return $selected
+}
 
 # PORT BUDGETS
-# At the top the AXI and APB neighbours take 1,000 ps of the cycle on each
-# side. A unit run sets unit_ports, because a unit's inputs come from another
-# unit's flops and its outputs must leave a flop of its own. Inputs then arrive
-# after about a clock-to-output delay, and an output keeps 1,000 ps, enough for
-# a flop and port buffers but not for logic.
+# The AXI and APB neighbours take 1,000 ps of the cycle on each side, counted
+# from the clock port. A unit run sets unit_ports. Its chip ports then keep
+# these budgets, and every other port faces another unit: its inputs come
+# from another unit's flops and arrive after about a clock-to-output delay,
+# and its outputs keep 1,000 ps, enough for a flop and port buffers but not
+# for logic.
 # Layout reads this file inside the flow's own scripts, where the mode comes
 # from the environment.
 if {![info exists ::unit_ports] && [info exists ::env(SHR_UNIT_PORTS)]} {
@@ -30,38 +53,63 @@ if {![info exists ::unit_ports] && [info exists ::env(SHR_UNIT_PORTS)]} {
 set unit_mode [expr {[info exists ::unit_ports] && $::unit_ports}]
 set reset_timed [expr {[info exists ::reset_tree_built] && $::reset_tree_built}]
 
-if {$unit_mode} {
-  set input_max 250
-  set output_max 1500
-} else {
-  set input_max 1000
-  set output_max 1000
-}
-set input_min 20
-set output_min 20
+set chip_max 1000
+set chip_min 20
+set unit_input_max 250
+set unit_output_max 1500
+set unit_min 20
 
-# A unit's neighbours hang on the same clock tree, so its port delays count
-# from the clock's arrival at one of its own registers. Once layout has built
-# the tree this follows the tree at each corner. Against the ideal clock every
-# input would need up to 160 ps of hold buffers at the fast corner, which the
-# whole design does not have. Before the tree the arrival is zero.
+if {$unit_mode} {
+  set chip_inputs [select_ports $data_inputs $chip_port_patterns 1]
+  set chip_outputs [select_ports $data_outputs $chip_port_patterns 1]
+  set unit_inputs [select_ports $data_inputs $chip_port_patterns 0]
+  set unit_outputs [select_ports $data_outputs $chip_port_patterns 0]
+} else {
+  set chip_inputs $data_inputs
+  set chip_outputs $data_outputs
+  set unit_inputs {}
+  set unit_outputs {}
+}
+
+# A unit's neighbours hang on the same clock tree, so the delays of its other
+# ports count from the clock's arrival at one of its own registers. Once
+# layout has built the tree this follows the tree at each corner. Against the
+# ideal clock every such input would need up to 160 ps of hold buffers at the
+# fast corner. Before the tree the arrival is zero. Chip ports face neighbours
+# clocked from the clock port, so they count from the ideal clock.
+set port_reference {}
 if {$unit_mode} {
   set port_reference [list -reference_pin [lindex [all_registers -clock_pins] 0]]
-} else {
-  set port_reference {}
 }
 
-set_input_delay -clock clk {*}$port_reference -max $input_max $data_inputs
-set_input_delay -clock clk {*}$port_reference -min $input_min $data_inputs
-set_output_delay -clock clk {*}$port_reference -max $output_max $data_outputs
-set_output_delay -clock clk {*}$port_reference -min $output_min $data_outputs
+if {[llength $chip_inputs] > 0} {
+  set_input_delay -clock clk -max $chip_max $chip_inputs
+  set_input_delay -clock clk -min $chip_min $chip_inputs
+}
+if {[llength $chip_outputs] > 0} {
+  set_output_delay -clock clk -max $chip_max $chip_outputs
+  set_output_delay -clock clk -min $chip_min $chip_outputs
+}
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -clock clk {*}$port_reference -max $unit_input_max $unit_inputs
+  set_input_delay -clock clk {*}$port_reference -min $unit_min $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -clock clk {*}$port_reference -max $unit_output_max $unit_outputs
+  set_output_delay -clock clk {*}$port_reference -min $unit_min $unit_outputs
+}
 
-# The reset port gets the same budget. At the top its only readers are the
-# asynchronous pins of the synchronizer, so no path from it is timed. A unit's
-# reset port is the synchronizer's output, and once layout has built its tree
-# recovery and removal from it are timed like any input.
-set_input_delay -clock clk {*}$port_reference -max $input_max $reset_port
-set_input_delay -clock clk {*}$port_reference -min $input_min $reset_port
+# The reset port gets the budget of a unit's inputs. At the top its only
+# readers are the asynchronous pins of the synchronizer, so no path from it is
+# timed. A unit's reset port is the synchronizer's output, and once layout has
+# built its tree recovery and removal from it are timed like any input.
+if {$unit_mode} {
+  set_input_delay -clock clk {*}$port_reference -max $unit_input_max $reset_port
+  set_input_delay -clock clk {*}$port_reference -min $unit_min $reset_port
+} else {
+  set_input_delay -clock clk -max $chip_max $reset_port
+  set_input_delay -clock clk -min $chip_min $reset_port
+}
 if {!$unit_mode || !$reset_timed} {
   set_false_path -from $reset_port
 }

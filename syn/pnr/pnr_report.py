@@ -13,6 +13,15 @@ SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
 VIOLATIONS_LINE = re.compile(r"Number of violations = (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 OPEN_PORTS_LINE = re.compile(r"^Warning: There (?:are|is) (\d+) (input|output) ports? missing set_(?:input|output)_delay\.$")
+PORT_DELAY_LINE = re.compile(
+    r"^set_(input|output)_delay (-?\d+(?:\.\d+)?) -clock \[get_clocks \{clk\}\] -(min|max) -add_delay"
+    r"(?: -reference_pin \[get_pins \{[^}]*\}\])? \[get_ports \{([^}]*)\}\]$")
+
+# The ports of a unit that are ports of its block, and the budget that the
+# constraints give them at the top: 1,000 ps each side from the clock port,
+# 20 ps for hold.
+CHIP_PORTS = re.compile(r"^(apb_|m_axi_|irq$)")
+CHIP_BUDGET = {"max": 1000.0, "min": 20.0}
 
 
 class ReportError(Exception):
@@ -86,6 +95,41 @@ def count_open_ports(path, figures):
     return counted
 
 
+def check_chip_ports(path):
+    """Budgets applied to the chip ports, by the constraints written after routing.
+
+    Returns the number of chip ports and the ports whose maximum or minimum
+    delay differs from the top-level budget or counts from a register's clock
+    pin instead of the clock port.
+    """
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    delays = {}
+    for line in path.read_text().splitlines():
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        match = PORT_DELAY_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line.strip()}'")
+        direction, value, bound, names = match.groups()
+        referenced = "-reference_pin" in line
+        for name in names.split():
+            delays.setdefault(name, {})[bound] = (float(value), referenced, direction)
+    if not delays:
+        raise ReportError(f"{path}: no port delays")
+    chip = sorted(name for name in delays if CHIP_PORTS.match(name))
+    off_budget = []
+    for name in chip:
+        for bound, budget in CHIP_BUDGET.items():
+            applied = delays[name].get(bound)
+            if applied is None:
+                off_budget.append(f"{name} has no {bound} delay")
+            elif applied[0] != budget or applied[1]:
+                source = "a register clock pin" if applied[1] else "the clock port"
+                off_budget.append(f"{name} {applied[2]} {bound} {applied[0]:.0f} ps from {source}")
+    return len(chip), off_budget
+
+
 def count_drc(report, log):
     """Violations left by the router, by its report and by the last count in its log."""
     if not report.is_file():
@@ -121,6 +165,7 @@ def summarize(build, unit):
     logs = run / "logs" / "asap7" / unit / "base"
     summary["drc"] = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
     summary["open_ports"] = count_open_ports(reports / "6_unit_ports.rpt", summary)
+    summary["chip_ports"], summary["off_budget"] = check_chip_ports(reports / "6_unit_ports.sdc")
     summary["minutes"] = run_time(logs) / 60
     netlist = results / "6_final.v"
     if not netlist.is_file():
@@ -140,6 +185,9 @@ def failures(summary):
         found.append(f"{summary['drc']} router DRC violations")
     if summary["open_ports"] > 0:
         found.append(f"{summary['open_ports']} ports without a minimum or maximum delay")
+    if summary["off_budget"]:
+        found.append(f"{len(summary['off_budget'])} chip ports off the top-level budget, first "
+                     f"{summary['off_budget'][0]}")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             for slack, start, end in summary[check, corner]:
@@ -154,7 +202,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "area_um2", "nets", "unrouted", "drc", "open_ports",
+    header = ("unit", "cells", "area_um2", "nets", "unrouted", "drc", "open_ports", "chip_ports",
               "setup_WC", "hold_WC", "setup_BC", "hold_BC", "minutes", "result")
     rows = []
     problems = []
@@ -177,6 +225,7 @@ def main():
             f"{summary['unrouted_nets']:.0f}",
             str(summary["drc"]),
             str(summary["open_ports"]),
+            f"{summary['chip_ports']}, {summary['chip_ports'] - len(summary['off_budget'])} on budget",
             *(f"{summary[check, corner][0][0]:.1f}" for corner in CORNERS for check in ("setup", "hold")),
             f"{summary['minutes']:.1f}",
             "fail" if found else "pass",

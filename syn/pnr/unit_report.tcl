@@ -15,6 +15,10 @@ foreach corner $::env(CORNERS) {
 # lists the ports that lack either, and the port counts show that it ran.
 check_setup -verbose -no_input_delay -no_output_delay > $report_dir/6_unit_ports.rpt
 
+# The port delays as applied, one line a port and bound, for the check of the
+# chip ports' budgets.
+write_sdc -no_timestamp $report_dir/6_unit_ports.sdc
+
 # NETS AND CELLS
 # A signal net with two or more pins must carry a routed wire.
 set block [ord::get_db_block]
