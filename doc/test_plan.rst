@@ -119,7 +119,9 @@ Requirements
        ``write_error_page_list``
    * - Fatal halts on a descriptor read error and a completion write error,
        and the resume
-     - ``top-fatal``, ``top-fatal-halt``
+     - ``top-fatal``, ``top-fatal-halt`` (``top-fatal-sleep``, on the
+       known-issue list, for the unit clock stop after the first halt of
+       ``top-fatal``)
      -
    * - Register access rules, counters
      - ``top-registers``
@@ -213,6 +215,13 @@ so the monitor applies these rules:
   edge as edge 0. The monitor prints the measured edge of every halt and
   fails a later one. Once ``STATUS`` has read ``HALTED`` = 1, a unit clock
   edge from edge 3 on fails even if the clocks never stop.
+* One halt has a wider bound in one test. After a descriptor read error
+  with no job in flight, when the failing R beat is the last transfer, the
+  unit clocks stop on edge 7, which the README lists as a known issue.
+  ``top-fatal`` allows edge 7 for its first halt, which is this case, and no
+  later edge. Its other halt and every other rule are checked as above.
+  ``top-fatal-sleep`` runs the same halt under the bound of 3 and stays on
+  the known-issue list until the design meets it.
 * The unit clocks tick together, and none stops while a read, W beat or B
   response is outstanding or a valid is high on AR, AW or W.
 * No unit clock ticks from the third edge after the one that ends the last

@@ -14,6 +14,7 @@ package shr_power_pkg;
   int sleep_latency_max;  // edges from the last transfer of the last job to stopped clocks
   int halt_latency_max;  // edges from the last R beat or B of a halt to stopped clocks
   longint unsigned halts;  // halts whose stop was timed
+  int idle_halt_bound;  // a test's stop bound for a descriptor-error halt with no job in flight, 0 for none
   longint unsigned reads_issued;  // AR transfers since time zero
   int reads_outstanding;
   int writes_outstanding;  // bursts begun on AW or W whose B is not taken
@@ -133,6 +134,8 @@ module shr_power_monitor
   // Runs half a cycle after the edge, once every unit clock edge of it has
   // been counted, and publishes the counts for the tests.
   always @(negedge clk) begin
+    u_core.idle_halt_bound = shr_power_pkg::idle_halt_bound != 0 ?
+        shr_power_pkg::idle_halt_bound : SLEEP_LATENCY;
     u_core.check_edge();
     while (u_core.messages.size() != 0) fail(u_core.messages.pop_front());
 

@@ -71,6 +71,7 @@ module shr_power_core #(
   longint unsigned settles;  // quiet runs begun by a transfer that saw the clocks stop
   int halt_latency_max;  // first edge without a tick after a halt, from the last R beat or B
   longint unsigned halts;  // halts whose stop was timed
+  int idle_halt_bound;  // stop bound of a halt whose failing descriptor beat was the last transfer
   longint unsigned reads_issued;  // AR transfers since time zero
   int reads_outstanding;
   int writes_outstanding;  // bursts begun on AW or W whose B is not taken
@@ -150,6 +151,8 @@ module shr_power_core #(
   bit halted;
   bit halt_drained;  // the unit clocks stopped after the halt began
   bit halted_read;  // STATUS read HALTED = 1 while the drain was open
+  bit halt_descriptor;  // the halt began on a descriptor read error
+  longint unsigned halt_edge;  // edge of the failing R beat or B that began the halt
   longint unsigned desc_base;
   longint unsigned comp_base;
   int unsigned desc_size;
@@ -179,6 +182,8 @@ module shr_power_core #(
     halted = 0;
     halt_drained = 1;
     halted_read = 0;
+    halt_descriptor = 0;
+    halt_edge = 0;
     desc_base = 0;
     comp_base = 0;
     desc_size = 0;
@@ -227,6 +232,7 @@ module shr_power_core #(
     settles = 0;
     halt_latency_max = 0;
     halts = 0;
+    idle_halt_bound = SLEEP_LATENCY;
     reads_issued = 0;
     doorbell_edge = 0;
   end
@@ -276,9 +282,11 @@ module shr_power_core #(
 
   // A write of ENABLE = 1 while a halt drains does not end it, and the drain
   // is over only once the unit clocks have stopped.
-  function automatic void start_halt();
+  function automatic void start_halt(bit descriptor_read);
     halted = 1;
     halt_drained = 0;
+    halt_descriptor = descriptor_read;
+    halt_edge = cycle;
   endfunction
 
   // AXI TRANSFERS
@@ -292,7 +300,7 @@ module shr_power_core #(
       reads_outstanding++;
     end
     if (r_taken) begin
-      if (r_resp != 2'b00 && read_is_descriptor[r_id]) start_halt();
+      if (r_resp != 2'b00 && read_is_descriptor[r_id]) start_halt(1);
       if (r_last && reads_outstanding != 0) reads_outstanding--;
     end
     if (aw_taken) begin
@@ -310,7 +318,7 @@ module shr_power_core #(
       if (write_is_completion.size() != 0 && write_is_completion.pop_front()) begin
         completion_b_edges.push_back(cycle);
         if (jobs_open != 0) jobs_open--;
-        if (b_resp != 2'b00) start_halt();
+        if (b_resp != 2'b00) start_halt(0);
       end
     end
     sent = w_bursts + 32'(write_half_sent);
@@ -323,30 +331,39 @@ module shr_power_core #(
   // posted descriptors cannot be fetched while halted. Once STATUS has read
   // HALTED = 1, clocks that never stop are caught at the bound too, and the
   // drain is then taken as over so that the miss is reported once.
+  //
+  // A halt on a descriptor read error whose failing beat is the last transfer
+  // (no job in flight) is held to idle_halt_bound instead. It equals
+  // SLEEP_LATENCY unless a test raises it for that case's known issue.
   function automatic void check_halt(logic [UNITS-1:0] ticked, bit port_busy);
+    int bound;
+    string allowance;
     if (!halted || halt_drained) return;
+    bound = SLEEP_LATENCY;
+    if (halt_descriptor && port_quiet_run == int'(cycle - halt_edge)) bound = idle_halt_bound;
+    allowance = bound != SLEEP_LATENCY ? $sformatf(", known issue allows %0d", bound) : "";
     if (ticked == '0) begin
       halt_drained = 1;
       halts++;
       if (port_quiet_run > halt_latency_max) halt_latency_max = port_quiet_run;
       $display(
-          "power: halt drained, unit clocks stopped on edge %0d after the last R beat or B (bound %0d)",
-          port_quiet_run, SLEEP_LATENCY);
-      if (port_quiet_run > SLEEP_LATENCY) begin
+          "power: halt drained, unit clocks stopped on edge %0d after the last R beat or B (bound %0d%s)",
+          port_quiet_run, SLEEP_LATENCY, allowance);
+      if (port_quiet_run > bound) begin
         fail($sformatf(
              "unit clocks stopped %0d edges after the last R beat or B of a halt, %0d posted descriptors open (bound %0d)",
              port_quiet_run,
              jobs_open,
-             SLEEP_LATENCY
+             bound
              ));
       end
-    end else if (halted_read && !port_busy && port_quiet_run >= SLEEP_LATENCY) begin
+    end else if (halted_read && !port_busy && port_quiet_run >= bound) begin
       halt_drained = 1;
       fail($sformatf(
            "unit clock edge (%b) %0d edges after the last R beat or B with STATUS.HALTED read 1 (bound %0d)",
            ticked,
            port_quiet_run,
-           SLEEP_LATENCY
+           bound
            ));
     end
   endfunction

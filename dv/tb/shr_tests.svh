@@ -16,6 +16,9 @@ class shr_tests;
   localparam real WITHIN_ONE_ULP = 0.995;
   localparam real MAX_ULP = 4.0;
 
+  // measured unit clock stop of the idle descriptor-error halt (known issue)
+  localparam int IDLE_HALT_EDGES = 7;
+
   function new(shr_env env);
     this.env = env;
   endfunction
@@ -46,6 +49,7 @@ class shr_tests;
       "errors": errors();
       "standard", "reset", "power": shr_power_tests::run_test(this, env, name);
       "fatal": fatal();
+      "fatal-sleep": descriptor_halt(0);
       "registers": register_rules();
       "ring-full": ring_full();
       "validation", "read-errors", "write-errors", "fatal-halt", "address-fault", "table-end",
@@ -396,31 +400,9 @@ class shr_tests;
   task fatal();
     shr_context context_;
     shr_descriptor descriptor;
-    shr_ref_job job;
-    logic [31:0] data;
-    int index;
     int slot;
 
-    // descriptor read error
-    context_ = env.new_context(20, 1, 320, SUMMARY_RANDOM);
-    descriptor = env.attend_descriptor(context_, 1, 2, 320);
-    index = env.desc_tail;
-    env.memory.add_read_error(env.desc_base + 64 * index, 64, 2'b11);
-    job = env.post(descriptor);
-    env.unrung.delete();
-    env.doorbell_unscored();
-    env.wait_irq(5000);
-    repeat (40) @(posedge env.axi.clk);
-    check_halt(32'(index), 32'h0000_000d, 1);
-    env.registers.check(SHR_REG_DESC_HEAD, 32'(index), 32'h0000_ffff);
-    env.registers.check(SHR_REG_COMP_TAIL, 32'd0, 32'h0000_ffff);
-
-    // resume at the failed descriptor
-    env.memory.read_errors.delete();
-    resume();
-    env.scoreboard.add_job(job, env.axi.cycle);
-    env.registers.write(SHR_REG_CTRL, 32'd1);
-    env.wait_jobs();
+    descriptor_halt(1);
 
     // completion write error
     context_ = env.new_context(20, 2, 320, SUMMARY_RANDOM);
@@ -440,6 +422,45 @@ class shr_tests;
     context_ = env.new_context(10, 1, 160, SUMMARY_RANDOM);
     attend(context_, 1, 2, 160, 1);
     env.run_batch();
+  endtask
+
+  // A descriptor read error with no job in flight, the halt state and the
+  // resume that runs the failed descriptor again.
+  task descriptor_halt(bit known_issue);
+    shr_context context_;
+    shr_descriptor descriptor;
+    shr_ref_job job;
+    longint unsigned halts;
+    int index;
+
+    context_ = env.new_context(20, 1, 320, SUMMARY_RANDOM);
+    descriptor = env.attend_descriptor(context_, 1, 2, 320);
+    index = env.desc_tail;
+    env.memory.add_read_error(env.desc_base + 64 * index, 64, 2'b11);
+    job = env.post(descriptor);
+    env.unrung.delete();
+
+    // The unit clocks stop 7 edges after this failing beat, against the Power
+    // section's 3. That miss is a listed known issue, which top-fatal-sleep
+    // keeps failing on, so top-fatal allows 7 edges for this halt alone.
+    if (known_issue) shr_power_pkg::idle_halt_bound = IDLE_HALT_EDGES;
+    halts = shr_power_pkg::halts;
+    env.doorbell_unscored();
+    env.wait_irq(5000);
+    repeat (40) @(posedge env.axi.clk);
+    shr_power_pkg::idle_halt_bound = 0;
+    if (shr_power_pkg::halts != halts + 1) env.scoreboard.error("halt drain not timed");
+
+    check_halt(32'(index), 32'h0000_000d, 1);
+    env.registers.check(SHR_REG_DESC_HEAD, 32'(index), 32'h0000_ffff);
+    env.registers.check(SHR_REG_COMP_TAIL, 32'd0, 32'h0000_ffff);
+
+    // resume at the failed descriptor
+    env.memory.read_errors.delete();
+    resume();
+    env.scoreboard.add_job(job, env.axi.cycle);
+    env.registers.write(SHR_REG_CTRL, 32'd1);
+    env.wait_jobs();
   endtask
 
   // The halt state: ENABLE clear, HALTED and FATAL set, the capture filled.

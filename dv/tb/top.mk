@@ -6,7 +6,8 @@ TB_CHECKERS = $(sort $(filter-out dv/checkers/shr_kvq_% dv/checkers/shr_topp_%,$
 TB_SOURCES = -f $(RTL_F) -f $(MACROS_F) $(TB_CHECKERS) -f $(TB_F)
 
 # Each test has its own fixed seed. The random-start test runs the smoke job
-# with every flop of the design starting from a random value.
+# with every flop of the design starting from a random value. fatal-sleep
+# repeats the first halt of fatal on its seed, under the Power section's bound.
 TOP_TEST_SEEDS := \
   smoke:11 \
   random:12 \
@@ -21,6 +22,7 @@ TOP_TEST_SEEDS := \
   errors:21 \
   reset:22 \
   fatal:24 \
+  fatal-sleep:24 \
   registers:25 \
   ring-full:26 \
   append-hazard:61 \
@@ -57,7 +59,7 @@ top_test_seed = $(word 2,$(subst :, ,$(1)))
 # Tests that fail on a known design fault stay in the suite: they run with
 # the rest, their result is printed, and they do not fail the build. Each one
 # is listed with its reason in the README's known issues.
-TOP_KNOWN_ISSUES := fatal
+TOP_KNOWN_ISSUES := fatal-sleep
 
 TOP_ALL := $(foreach test,$(TOP_TEST_SEEDS),top-$(call top_test_name,$(test)))
 TOP_TESTS += $(filter-out $(addprefix top-,$(TOP_KNOWN_ISSUES)),$(TOP_ALL)) known-issues
