@@ -99,7 +99,8 @@ level interrupt, on one clock. This is release 1.0 of the quantizer.
 - Short jobs overlap: up to eight descriptor reads outstanding, block-table
   beats read as source and destination pairs, up to four pairs outstanding
   into a five-entry pair store that always keeps one entry for the head job's
-  next beat, and a job's tag freed as soon as its record is issued.
+  next beat, and a job's tag freed as soon as its record is passed to the
+  writer, before the record's AW.
 - One page read beat a cycle: the head job's tables read one pair ahead, each
   half (K or V of a page) read as eight 8-beat bursts into one of eight
   half-slots on sixteen one-port 64 × 256 macros, landing by ID and beat
@@ -312,7 +313,7 @@ or B response, against a bound of three.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests of the three blocks, directed and constrained random | `make test` | all pass but the engine's `top-fatal`, on the known-issue list |
+| Unit and top-level tests of the three blocks, directed and constrained random | `make test` | all pass but the engine's `top-fatal-sleep`, on the known-issue list |
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
 | Sampler's deliberate test bugs | `make mutants-topp` | 28 of 30 killed, M28 and M30 proved equivalent by eqy, none waived |
@@ -548,12 +549,13 @@ Engine:
   7 edges after the failing R beat, against the specification's bound of 3
   (Power). The beat passes the reorder buffer's input register, skid queue,
   SRAM bank and output queue before the front end sees it, so the AXI engine
-  is busy for five of those edges. `top-fatal` fails on this check and is on
-  the known-issue list (`make known-issues`); its other checks pass. Two
-  attempts to shorten the path reached 5 edges and broke checker rules of
-  the reorder buffer, and meeting 3 would need a bypass for error beats in
-  the read return path. After a completion write error and after every
-  other halt the clocks stop by the third edge.
+  is busy for five of those edges. `top-fatal-sleep` runs this halt under
+  the bound of 3 and is on the known-issue list (`make known-issues`).
+  `top-fatal` runs in `make test` and allows 7 edges for this halt alone, so
+  a later stop still fails it. Two attempts to shorten the path reached
+  5 edges and broke checker rules of the reorder buffer, and meeting 3 would
+  need a bypass for error beats in the read return path. After a completion
+  write error and after every other halt the clocks stop by the third edge.
 
 Quantizer:
 
