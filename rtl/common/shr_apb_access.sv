@@ -13,18 +13,17 @@ module shr_apb_access #(
     input  logic [DATA_W-1:0] read_data,
     input  logic              access_error,
     input  logic              write_allowed,
+    output logic              register_capture,
     output logic              register_write
 );
 
   logic apb_capture;
-  logic apb_transfer;
   logic apb_write_ok;
 
   // APB PHASES
   // A response is captured in the cycle before pready, which is the setup phase
   // normally and the first cycle out of reset for an access held over reset.
-  assign apb_capture  = apb_psel && !(apb_penable && apb_pready);
-  assign apb_transfer = apb_psel && apb_penable && apb_pready;
+  assign apb_capture = apb_psel && !(apb_penable && apb_pready);
 
   // RESPONSE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,6 +48,11 @@ module shr_apb_access #(
   end
 
   // WRITE STROBE
-  assign register_write = apb_transfer && apb_pwrite && apb_write_ok;
+  // apb_write_ok is high only in the cycle after a capture, which APB4 makes an
+  // access phase with pready high. The strobe is taken from the flop alone, so
+  // no chip port reaches the written registers, and an access abandoned after
+  // its setup phase, which APB4 forbids, would still write.
+  assign register_capture = apb_capture;
+  assign register_write   = apb_write_ok;
 
 endmodule

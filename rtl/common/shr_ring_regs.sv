@@ -5,19 +5,20 @@ module shr_ring_regs
     parameter logic [APB_DATA_W-1:0] ID_VALUE,
     parameter logic [APB_DATA_W-1:0] VERSION  = VERSION_VALUE
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           apb_psel,
-    input  logic                           apb_penable,
-    input  logic                           apb_pwrite,
-    input  logic        [  APB_ADDR_W-1:0] apb_paddr,
-    input  logic        [APB_DATA_W/8-1:0] apb_pstrb,
-    input  ring_index_t                    write_index,
-    output logic        [  APB_DATA_W-1:0] apb_prdata,
-    output logic                           apb_pready,
-    output logic                           apb_pslverr,
-    input  reg_view_t                      view,
-    output reg_write_t                     write
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          apb_psel,
+    input  logic                          apb_penable,
+    input  logic                          apb_pwrite,
+    input  logic       [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic       [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic       [APB_DATA_W/8-1:0] apb_pstrb,
+    output logic       [  APB_DATA_W-1:0] apb_prdata,
+    output logic                          apb_pready,
+    output logic                          apb_pslverr,
+    input  reg_view_t                     view,
+    output reg_write_t                    write,
+    output logic       [  APB_DATA_W-1:0] write_data
 );
 
   // READ DATA AND ACCESS CLASS
@@ -122,8 +123,10 @@ module shr_ring_regs
   // Ring bases and sizes change only while the block is disabled and idle.
   logic access_error;
   logic strobe_full;
+  ring_index_t write_index;
 
   assign strobe_full = apb_pstrb == '1;
+  assign write_index = apb_pwdata[RING_W-1:0];
 
   always_comb begin
     access_error = !offset_mapped;
@@ -135,45 +138,66 @@ module shr_ring_regs
   end
 
   // APB PHASES
+  logic register_capture;
   logic register_write;
 
   shr_apb_access #(
       .DATA_W(APB_DATA_W)
   ) u_access (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .apb_psel      (apb_psel),
-      .apb_penable   (apb_penable),
-      .apb_pwrite    (apb_pwrite),
-      .apb_prdata    (apb_prdata),
-      .apb_pready    (apb_pready),
-      .apb_pslverr   (apb_pslverr),
-      .read_data     (read_data),
-      .access_error  (access_error),
-      .write_allowed (offset_writable),
-      .register_write(register_write)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_prdata      (apb_prdata),
+      .apb_pready      (apb_pready),
+      .apb_pslverr     (apb_pslverr),
+      .read_data       (read_data),
+      .access_error    (access_error),
+      .write_allowed   (offset_writable),
+      .register_capture(register_capture),
+      .register_write  (register_write)
   );
 
-  // WRITE STROBES
+  // WRITE TARGET
+  // PADDR and PWDATA hold still from the setup phase to the transfer, so the
+  // target and data of a write are registered at the capture. The strobes and
+  // the written values then start at flops, not at the chip ports.
+  reg_write_t write_target;
+  reg_write_t write_target_q;
+  logic target_capture;
+
   always_comb begin
-    write = '0;
-    if (register_write) begin
-      unique case (apb_paddr)
-        REG_CTRL: write.ctrl = 1'b1;
-        REG_DESC_BASE_LO: write.desc_base_lo = 1'b1;
-        REG_DESC_BASE_HI: write.desc_base_hi = 1'b1;
-        REG_DESC_SIZE: write.desc_size = 1'b1;
-        REG_DESC_TAIL: write.desc_tail = 1'b1;
-        REG_COMP_BASE_LO: write.comp_base_lo = 1'b1;
-        REG_COMP_BASE_HI: write.comp_base_hi = 1'b1;
-        REG_COMP_SIZE: write.comp_size = 1'b1;
-        REG_COMP_HEAD: write.comp_head = 1'b1;
-        REG_IRQ_STATUS: write.irq_status = 1'b1;
-        REG_IRQ_ENABLE: write.irq_enable = 1'b1;
-        REG_ERR_INFO: write.err_info = 1'b1;
-        default: ;
-      endcase
-    end
+    write_target = '0;
+    unique case (apb_paddr)
+      REG_CTRL: write_target.ctrl = 1'b1;
+      REG_DESC_BASE_LO: write_target.desc_base_lo = 1'b1;
+      REG_DESC_BASE_HI: write_target.desc_base_hi = 1'b1;
+      REG_DESC_SIZE: write_target.desc_size = 1'b1;
+      REG_DESC_TAIL: write_target.desc_tail = 1'b1;
+      REG_COMP_BASE_LO: write_target.comp_base_lo = 1'b1;
+      REG_COMP_BASE_HI: write_target.comp_base_hi = 1'b1;
+      REG_COMP_SIZE: write_target.comp_size = 1'b1;
+      REG_COMP_HEAD: write_target.comp_head = 1'b1;
+      REG_IRQ_STATUS: write_target.irq_status = 1'b1;
+      REG_IRQ_ENABLE: write_target.irq_enable = 1'b1;
+      REG_ERR_INFO: write_target.err_info = 1'b1;
+      default: ;
+    endcase
   end
+
+  assign target_capture = register_capture && apb_pwrite;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_target_q <= '0;
+    else if (target_capture) write_target_q <= write_target;
+  end
+
+  always_ff @(posedge clk) begin
+    if (target_capture) write_data <= apb_pwdata;
+  end
+
+  // WRITE STROBES
+  assign write = register_write ? write_target_q : '0;
 
 endmodule

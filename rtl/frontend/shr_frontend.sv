@@ -141,6 +141,7 @@ module shr_frontend
   // REGISTER VIEW
   shr_ring_regs_pkg::reg_view_t register_view;
   shr_ring_regs_pkg::reg_write_t register_written;
+  logic [APB_DATA_W-1:0] register_data;
 
   assign busy = jobs_count != '0 || desc_inflight != '0 || check_count != '0 || held_count != '0;
 
@@ -185,13 +186,14 @@ module shr_frontend
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
       .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
       .apb_pstrb  (apb_pstrb),
-      .write_index(apb_pwdata[RING_W-1:0]),
       .apb_prdata (apb_prdata),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr),
       .view       (register_view),
-      .write      (register_written)
+      .write      (register_written),
+      .write_data (register_data)
   );
 
   // REGISTER WRITES
@@ -221,7 +223,7 @@ module shr_frontend
   assign write_irq_status = register_written.irq_status;
   assign write_irq_enable = register_written.irq_enable;
   assign write_err_info = register_written.err_info;
-  assign clear_counters = write_ctrl && apb_pwdata[CTRL_CLEAR_COUNTERS];
+  assign clear_counters = write_ctrl && register_data[CTRL_CLEAR_COUNTERS];
 
   // CONTROL AND HALT
   logic halt_drained;
@@ -236,7 +238,7 @@ module shr_frontend
       .clk             (clk),
       .rst_n           (rst_n),
       .write_ctrl      (write_ctrl),
-      .write_enable    (apb_pwdata[CTRL_ENABLE]),
+      .write_enable    (register_data[CTRL_ENABLE]),
       .desc_error      (desc_fatal),
       .comp_error      (comp_fatal),
       .drained         (halt_drained),
@@ -262,7 +264,7 @@ module shr_frontend
       .write_base_hi(write_desc_base_hi),
       .write_size   (write_desc_size),
       .write_tail   (write_desc_tail),
-      .write_data   (apb_pwdata),
+      .write_data   (register_data),
       .take         (take),
       .fetch_issue  (fetch_issue),
       .beat_take    (beat_take),
@@ -287,7 +289,7 @@ module shr_frontend
       .write_base_hi(write_comp_base_hi),
       .write_size   (write_comp_size),
       .write_head   (write_comp_head),
-      .write_data   (apb_pwdata),
+      .write_data   (register_data),
       .reserve      (take),
       .issue        (record_issue),
       .answer       (record_b),
@@ -320,7 +322,7 @@ module shr_frontend
       .cause_set   (irq_set),
       .write_status(write_irq_status),
       .write_enable(write_irq_enable),
-      .write_data  (apb_pwdata[IRQ_CAUSES-1:0]),
+      .write_data  (register_data[IRQ_CAUSES-1:0]),
       .irq_status  (irq_status),
       .irq_enable  (irq_enable),
       .irq         (irq)

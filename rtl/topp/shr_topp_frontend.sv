@@ -163,8 +163,9 @@ module shr_topp_frontend
       select_fe_idle;
 
   // REGISTER VIEW
-  shr_ring_regs_pkg::reg_view_t  register_view;
+  shr_ring_regs_pkg::reg_view_t register_view;
   shr_ring_regs_pkg::reg_write_t register_written;
+  logic [APB_DATA_W-1:0] register_data;
 
   always_comb begin
     register_view.ctrl_enable = ctrl_enable;
@@ -208,13 +209,14 @@ module shr_topp_frontend
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
       .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
       .apb_pstrb  (apb_pstrb),
-      .write_index(apb_pwdata[RING_W-1:0]),
       .apb_prdata (apb_prdata),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr),
       .view       (register_view),
-      .write      (register_written)
+      .write      (register_written),
+      .write_data (register_data)
   );
 
   // REGISTER WRITES
@@ -224,7 +226,7 @@ module shr_topp_frontend
 
   assign write_ctrl = register_written.ctrl;
   assign write_err_info = register_written.err_info;
-  assign clear_counters = write_ctrl && apb_pwdata[CTRL_CLEAR_COUNTERS];
+  assign clear_counters = write_ctrl && register_data[CTRL_CLEAR_COUNTERS];
 
   // CONTROL AND HALT
   // A descriptor error keeps the descriptors ahead of the failed one, which
@@ -241,7 +243,7 @@ module shr_topp_frontend
       .clk             (clk),
       .rst_n           (rst_n),
       .write_ctrl      (write_ctrl),
-      .write_enable    (apb_pwdata[CTRL_ENABLE]),
+      .write_enable    (register_data[CTRL_ENABLE]),
       .desc_error      (desc_fatal),
       .comp_error      (comp_fatal),
       .drained         (halt_drained),
@@ -274,7 +276,7 @@ module shr_topp_frontend
       .write_base_hi(register_written.desc_base_hi),
       .write_size   (register_written.desc_size),
       .write_tail   (register_written.desc_tail),
-      .write_data   (apb_pwdata),
+      .write_data   (register_data),
       .take         (take),
       .fetch_issue  (fetch_issue),
       .beat_take    (desc_beat_valid),
@@ -299,7 +301,7 @@ module shr_topp_frontend
       .write_base_hi(register_written.comp_base_hi),
       .write_size   (register_written.comp_size),
       .write_head   (register_written.comp_head),
-      .write_data   (apb_pwdata),
+      .write_data   (register_data),
       .reserve      (take),
       .issue        (record_issue),
       .answer       (record_b),
@@ -329,7 +331,7 @@ module shr_topp_frontend
       .cause_set   (irq_set),
       .write_status(register_written.irq_status),
       .write_enable(register_written.irq_enable),
-      .write_data  (apb_pwdata[IRQ_CAUSES-1:0]),
+      .write_data  (register_data[IRQ_CAUSES-1:0]),
       .irq_status  (irq_status),
       .irq_enable  (irq_enable),
       .irq         (irq)
