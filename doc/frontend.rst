@@ -57,7 +57,12 @@ wait state. An access started during reset sits in its access phase with
 so it completes one cycle later.
 
 Writes take effect at the end of the access phase, with the decision made in
-the setup phase. A write with a partial ``pstrb``, a write to an unmapped
+the setup phase. The write's target offset and ``pwdata`` are registered there
+too, and the strobe of the access phase comes from the write decision's flop
+alone, because APB holds ``paddr`` and ``pwdata`` from the setup phase through
+the access phase. No path then runs from a chip port into the written
+registers, which keeps the APB inputs within their 1,000 ps budget. An access
+abandoned after its setup phase, which APB forbids, would still write. A write with a partial ``pstrb``, a write to an unmapped
 offset, and a write to a ring base or size while ``ENABLE`` or ``BUSY`` is set
 answer ``pslverr`` and change nothing. Writes to read-only registers are
 ignored and answer OKAY. ``DESC_TAIL`` and ``COMP_HEAD`` values at or past the

@@ -57,7 +57,10 @@ The response is prepared one cycle ahead. In every cycle where ``psel`` is high
 and no transfer completes, the read data, ``pslverr`` and the write decision
 are registered, and ``pready`` rises in the next cycle, so a normal access has
 no wait state. An access started during reset is answered from the first
-cycle out of reset. Writes take effect at the end of the access phase.
+cycle out of reset. Writes take effect at the end of the access phase. The
+write's target offset and ``pwdata`` are registered with the write decision
+in the setup phase, so no path runs from the APB inputs into the written
+registers.
 
 A write with a partial ``pstrb`` answers ``pslverr`` on every mapped offset,
 read-only registers included. Ring bases and sizes written while ``ENABLE`` or
@@ -199,7 +202,7 @@ Timing
 
 ``make synth-kvq-unit-frontend`` synthesizes the front end alone at the slow
 corner with the engine's constraints in unit mode. It meets 2,500 ps with
-299 ps of slack on the netlist and 36 ps in the layout estimate. The worst
+252 ps of slack on the netlist and 15 ps in the layout estimate. The worst
 path between registers runs from the record pointer through the job result
 mux into the ``PERF_PAGES`` adder, because the record's ``PAGES`` is added in
 the cycle that it is issued.

@@ -190,14 +190,14 @@ the enables are forced high, so that the gated units are clocked in reset.
 Timing
 ------
 
-The longest paths end at the ``PERF_PASSES`` counter: from the record pointer
-through the result mux and the adder, because a record's ``PASS`` is added in
-the cycle that it is issued, and from the APB inputs through the write strobe
-that clears the counters. ``make synth-topp-unit-frontend`` synthesizes the
-front end alone. It gave 202.6 ps of setup slack at the slow corner in the
-path report, from ``psel`` through the clear, and 61.9 ps in the layout
-estimate, from the record pointer through the adder. The unit has 13,916
-cells and 3,628 registers.
+The write strobes, the written data and the counter clear start at flops of
+the ring registers, so no path runs from the APB inputs into the written
+registers. ``make synth-topp-unit-frontend`` synthesizes the front end alone.
+It gives 278.0 ps of setup slack at the slow corner in the path report, from
+the descriptor error's flop through the error capture's address adder, and
+26.1 ps in the layout estimate. The worst path from a chip port, from
+``m_axi_bvalid`` into the error capture, has 511.0 ps. The unit has 14,048
+cells and 3,672 registers.
 
 Checker
 -------
