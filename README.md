@@ -346,25 +346,26 @@ corner, and the target fails on a negative slack in the path report at
 
 | Figure | Engine (`make synth`) | Quantizer (`make synth-kvq`) |
 |---|---|---|
-| Cells | 976,600 | 136,335 |
-| Registers | 192,048 | 36,232 |
-| Area | 148,538 um² | 44,869 um² |
+| Cells | 976,647 | 138,617 |
+| Registers | 192,091 | 36,276 |
+| Area | 148,507 um² | 44,984 um² |
 | Macros | 4 × fakeram7_256x256, 2 × fakeram7_128x64 | 16 × fakeram7_64x256 |
-| Worst slack of the path report | +96.7 ps, an FP32 adder's alignment stage in the multiply array | +304.1 ps, front end's `PERF_PAGES` sum |
+| Worst slack of the path report | +117.8 ps, an FP32 adder's alignment stage in the softmax unit | +294.6 ps, the page reader's source frame address |
 
 Layout (`make pnr`) runs the engine's units one at a time, each at full size,
 at the slow (WC) and fast (BC) corners at 2,500 ps, from the unit netlists of
 `make synth-units`. Slacks are in picoseconds after routing and extraction;
-every net is routed, the router reports no DRC violation, and every port has
-a minimum and a maximum delay. Every unit's synthesized netlist
+every net is routed, the router reports no DRC violation, every port has a
+minimum and a maximum delay, and every APB, AXI and interrupt port keeps the
+top's budget of 1,000 ps from the clock port. Every unit's synthesized netlist
 (`make eqcheck`) and routed netlist (`make eqcheck-routed`) is proved equal to
 its RTL.
 
 | Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
 |---|---|---|---|---|---|---|
-| Front end | 17,441 | +461.3 | +47.7 | +576.1 | +18.6 | proved |
+| Front end | 17,873 | +452.6 | +42.4 | +580.5 | +17.9 | proved |
 | Page walker | 64,249 | +601.9 | +24.2 | +851.3 | +18.4 | proved |
-| AXI engine | 68,263 | +735.3 | +30.0 | +843.7 | +15.3 | proved |
+| AXI engine | 79,316 | +419.9 | +46.2 | +842.0 | +11.1 | proved |
 | Multiply array | 521,115 | +605.0 | +24.0 | +803.8 | +5.5 | proved |
 | Top-k selector | 34,816 | +534.6 | +48.7 | +870.5 | +19.7 | proved |
 | Softmax unit | 75,349 | +509.6 | +59.1 | +840.7 | +18.1 | proved |
@@ -380,15 +381,16 @@ and started from unknown state it leaves reset with every control output known
 The quantizer (`make pnr-kvq`) is laid out the same way, unit by unit at full
 size, from the same config and SDC and the unit netlists of
 `make synth-kvq-units`. Every net is routed, the router reports no DRC
-violation, and every port has a minimum and a maximum delay.
+violation, every port has a minimum and a maximum delay, and every chip port
+keeps the top's budget.
 
 | Unit | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
 |---|---|---|---|---|---|---|---|
-| Front end | 22,824 | 3,176 | +507.2 | +47.4 | +602.5 | +18.8 | proved |
-| Page reader | 35,703 | 5,117 | +585.9 | +34.3 | +854.5 | +15.4 | proved |
-| Page buffer (16 macros) | 24,731 | 28,071 | +677.3 | +33.1 | +810.2 | +18.3 | proved |
+| Front end | 23,477 | 3,240 | +383.4 | +44.7 | +549.4 | +19.8 | proved |
+| Page reader | 35,536 | 5,123 | +570.0 | +29.3 | +858.1 | +13.1 | proved |
+| Page buffer (16 macros) | 31,424 | 28,740 | +352.3 | +36.3 | +739.8 | +19.8 | proved |
 | Quantizer | 56,542 | 7,811 | +549.3 | +45.0 | +755.0 | +18.7 | proved |
-| Writer | 30,480 | 4,302 | +769.2 | +46.0 | +868.4 | +19.2 | proved |
+| Writer | 30,378 | 4,196 | +644.8 | +55.9 | +865.0 | +19.5 | proved |
 
 Every synthesized unit netlist of the quantizer is proved equal to its RTL
 (`make eqcheck-kvq`), the routed ones too (`make eqcheck-routed-kvq`), and the
@@ -397,24 +399,24 @@ netlist of `make synth-kvq` runs the smoke test with the same result and
 cover-point lines as the RTL (`make gls-kvq-smoke`), and from unknown state it
 leaves reset with every control output known (`make gls-kvq-reset`).
 
-The sampler (`make synth-topp`) synthesizes to 187,233 cells, 30,554
-registers and 40,470 um² with 4 × fakeram7_256x256 (the landing FIFO) and
+The sampler (`make synth-topp`) synthesizes to 187,114 cells, 30,598
+registers and 40,471 um² with 4 × fakeram7_256x256 (the landing FIFO) and
 16 × fakeregfile_128x64 (the histogram), and the worst slack of its path
-report is +231.1 ps, in the selector's shared multiplier. It is laid out the
+report is +275.0 ps, in the selector's shared multiplier. It is laid out the
 same way (`make pnr-topp`), unit by unit at full size from the same config
 and SDC and the unit netlists of `make synth-topp-units`.
 
 | Unit | Cells | Area (um²) | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
 |---|---|---|---|---|---|---|---|---|
-| Front end | 16,085 | 2,189 | 0 | +466.9 | +42.0 | +581.4 | +17.3 | proved |
-| Stream reader | 2,073 | 270 | 0 | +793.2 | +34.5 | +878.3 | +19.0 | proved |
-| Stream buffer (4 macros) | 25,098 | 14,586 | 0 | +729.8 | +30.6 | +852.8 | +12.9 | proved |
+| Front end | 16,467 | 2,246 | 0 | +484.1 | +42.9 | +590.0 | +18.9 | proved |
+| Stream reader | 2,049 | 270 | 0 | +759.3 | +42.5 | +880.9 | +19.3 | proved |
+| Stream buffer (4 macros) | 31,228 | 15,157 | 0 | +509.4 | +59.2 | +819.6 | +18.7 | proved |
 | Lanes | 97,259 | 11,547 | 0 | +706.5 | +30.1 | +871.9 | +13.4 | proved |
 | Histogram (16 register files) | 48,126 | 11,224 | 2 | +520.4 | +44.4 | +839.9 | +16.3 | proved |
 | Selector | 18,255 | 2,433 | 0 | +358.8 | +43.6 | +869.5 | +18.7 | proved |
 
-Every net is routed and every port has a minimum and a maximum delay. The
-histogram fails the layout gate on its 2 router DRC violations (see the
+Every net is routed, every port has a minimum and a maximum delay, and every
+chip port keeps the top's budget. The histogram fails the layout gate on its 2 router DRC violations (see the
 known issues). Every synthesized unit netlist is proved equal to its RTL
 (`make eqcheck-topp`), the routed ones too (`make eqcheck-routed-topp`), and
 the top level with its six units as black boxes (`make eqcheck-top-topp`).
@@ -446,12 +448,13 @@ Figures in mW:
 | Front end | 1.39 | 1.40 | 1.391 | 1.39 |
 | Engine, sum of units | 134.16 | 151.55 | 3.96 | 137.60 |
 
-These engine figures are of the current `make synth` netlist (976,600 cells,
-+96.7 ps), after the FP32 adder's alignment stage was rebalanced and the
-front end's halt and job-pointer logic moved into the common cells.
+These engine figures are of the `make synth` netlist of the RTL of commit
+7dee6d6 (976,600 cells). The power figures of all three blocks have not been
+measured on the RTL of commit bcfbcde, in which each front end gained 44
+registers for its APB write target and data.
 
 `make power-kvq` does the same for the quantizer on the `make synth-kvq`
-netlist, from two windows of the standard quantize job (1,000 cycles in the
+netlist of the release RTL (136,335 cells), from two windows of the standard quantize job (1,000 cycles in the
 page stream, and 32 idle cycles after the job with every unit clock stopped).
 The job average weights the stream window by the 263,603 cycles from the first
 page beat to the last and the other 1,133 at idle power. The figures leave out
@@ -469,7 +472,7 @@ placeholders. Figures in mW:
 | Quantizer, sum of units | 38.23 | 4.323 | 38.09 |
 
 `make power-topp` does the same for the sampler on the `make synth-topp`
-netlist, from one window of 1,000 cycles in each of the standard sample job's
+netlist of the RTL of commit 1f02121 (187,233 cells), from one window of 1,000 cycles in each of the standard sample job's
 four passes and an idle window after the job with every unit clock stopped.
 The job average weights each pass window by its 16,384 cycles and the other
 790 of the job's 66,326 at idle power. The figures leave out the same as the
@@ -493,9 +496,9 @@ edge whatever the enables. Figures in mW:
 
 Engine:
 
-- The timing margin is modest. `make synth` passes with +96.7 ps in an FP32
-  adder's alignment stage of the multiply array, whose layout estimate is
-  +1.6 ps. Synthesis builds the paths between registers for 85% of the
+- The timing margin is modest. `make synth` passes with +117.8 ps in an FP32
+  adder's alignment stage of the softmax unit, and the whole design's layout
+  estimate is +1.2 ps. Synthesis builds the paths between registers for 85% of the
   period to reach this, while the constraints keep 2,500 ps; with the tool's
   default settings the path report of an earlier build was −306 ps. The
   output unit's hold slack after layout is thin, +7.0 ps at BC.
