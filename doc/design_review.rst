@@ -419,3 +419,46 @@ loops at 400 MHz. The plan was fixed as below before the RTL was written.
        accepts at least 64
      - ``topp-standard`` (valid read beats from the first logits beat to the
        last), ``topp-greedy``
+
+Implementation
+--------------
+
+Findings on the built blocks, fixed in the constraints, the RTL or the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - A unit laid out alone timed its APB, AXI and interrupt ports with the
+       inter-unit budget (250 ps in, from a register's clock pin), so a chip
+       port that met layout could miss the top's 1,000 ps budget
+     - Serious
+     - The constraints give a unit's chip ports the top's budgets from the
+       clock port, and the layout check fails a chip port with any other
+     - ``make pnr``, ``make pnr-kvq``, ``make pnr-topp`` (chip ports column
+       of the layout report)
+   * - I2
+     - Under that budget the APB write decode ran from ``paddr`` and
+       ``psel`` into the ring pointers with 82 to 127 ps of slack in the
+       three front ends' synthesis, less than layout takes from such paths
+     - Serious
+     - The write target and ``pwdata`` are registered in the setup phase,
+       and the write strobe comes from a flop
+     - ``make synth-unit-frontend``, ``synth-kvq-unit-frontend``,
+       ``synth-topp-unit-frontend``, the layouts above, ``top-registers``,
+       ``kvq-registers``, ``topp-registers``, the reset tests
+   * - I3
+     - ``top-fatal`` sat on the known-issue list for one check, so its
+       idle-halt checks (halt state, capture, ``DESC_HEAD``, resume) gated
+       nothing
+     - Minor
+     - ``top-fatal`` gates ``make test`` and allows the listed 7-edge clock
+       stop for that halt alone. ``top-fatal-sleep`` keeps the 3-edge bound
+       on the known-issue list
+     - ``top-fatal``, ``top-fatal-sleep``
