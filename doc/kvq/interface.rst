@@ -107,6 +107,12 @@ consumers. ``rready`` and ``bready`` are low from reset until the unit clocks
 first run after it (see Power) and high from then on, also while the clocks
 are stopped.
 
+Bounds in edges count the rising edges of ``clk`` after the edge at which an
+event takes place. A read or write is presented at the first edge at which its
+``arvalid`` or ``awvalid`` is high, and a bound that ends at a presentation
+does not count the edges at which that channel is stalled (valid high and
+ready low).
+
 Reset
 ~~~~~
 
@@ -114,23 +120,24 @@ Reset
 two-flop synchronizer. It is the reset of the AXI and APB interfaces too, so
 the memory system must be reset with the block: transactions outstanding at
 reset are abandoned, and a response that arrives for them afterwards is a
-protocol violation. While the block is in reset, including the two cycles
-after ``rst_n`` rises, ``arvalid``, ``awvalid``, ``wvalid``, ``rready``,
-``bready``, ``pready``, ``pslverr`` and ``irq`` are low. An APB access started
-in that time is held with ``pready`` low and completes once the block is out
-of reset. After reset every register has its reset value, no job is in flight
-and the unit clocks are stopped.
+protocol violation. ``arvalid``, ``awvalid``, ``wvalid``, ``rready``,
+``bready``, ``pready``, ``pslverr`` and ``irq`` are low while ``rst_n`` is low
+and at every rising edge of ``clk`` up to the third after ``rst_n`` rises. An
+APB access started before then is held with ``pready`` low and completes at
+the fourth. After reset every register has its reset value, no job is in
+flight and the unit clocks are stopped.
 
 Registers
 ---------
 
 Registers are 32 bits wide at 4-byte offsets. Accesses complete with no wait
-states. A write must have all four ``pstrb`` bits set. A write with any other
-strobe pattern changes nothing and answers ``pslverr``. An access to an offset
-not listed answers ``pslverr`` and reads zero. A write to a read-only register
-is ignored and answers OKAY. ``pprot`` is ignored. Reserved bits read zero and
-ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
-``STATUS.ASLEEP``, so both rings are off until software programs them.
+states. A write must have all four ``pstrb`` bits set. A write to any register
+with any other strobe pattern changes nothing and answers ``pslverr``. An
+access to an offset not listed answers ``pslverr`` and reads zero. A write
+with all strobes set to a read-only register is ignored and answers OKAY.
+``pprot`` is ignored. Reserved bits read zero and ignore writes. Every
+register resets to zero except ``ID``, ``VERSION`` and ``STATUS.ASLEEP``, so
+both rings are off until software programs them.
 
 .. list-table::
    :header-rows: 1
@@ -151,14 +158,21 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x008
      - ``CTRL``
      - RW
-     - [0] ``ENABLE``: fetch and dispatch descriptors. Cleared by the block on
-       a fatal halt. [1] ``CLEAR_COUNTERS``: write 1 to zero the performance
-       counters, reads 0
+     - [0] ``ENABLE``: fetch descriptors. Cleared by the block on a fatal
+       halt. When software clears it, fetching stops. Descriptors already
+       fetched still run, and so do those whose reads are presented after
+       the clearing write, up to the sixth edge after it.
+       [1] ``CLEAR_COUNTERS``: write 1 to zero the performance counters,
+       reads 0
    * - 0x00C
      - ``STATUS``
      - RO
      - [0] ``BUSY``: a job in flight, a record not yet answered, or a
-       descriptor fetched or being fetched.
+       descriptor fetched or being fetched. A descriptor that the block
+       fetches counts from the third edge after the write that posts it or
+       sets ``ENABLE``, so every read that completes at the fifth edge after
+       that write or later sees ``BUSY`` until the descriptor's record is
+       answered or the descriptor is discarded at a halt.
        [1] ``HALTED``: fatal halt, cleared by writing ``ENABLE`` = 1.
        [2] ``ASLEEP``: unit clocks stopped. [7:4] ``IN_FLIGHT``: jobs in flight,
        0 to 8
@@ -183,7 +197,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``DESC_TAIL``
      - RW
      - [15:0] index after the last posted descriptor (doorbell). A value of
-       ``DESC_SIZE`` or more is ignored
+       ``DESC_SIZE`` or more is ignored and answers OKAY
    * - 0x024
      - ``COMP_BASE_LO``
      - RW
@@ -201,7 +215,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - ``COMP_HEAD``
      - RW
      - [15:0] index of the next record software will read. A value of
-       ``COMP_SIZE`` or more is ignored
+       ``COMP_SIZE`` or more is ignored and answers OKAY
    * - 0x034
      - ``COMP_TAIL``
      - RO
@@ -219,8 +233,7 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x050
      - ``ERR_ADDR_LO``
      - RO
-     - Address [31:0] of the burst of the first failing response since the
-       last clear
+     - Address [31:0] of the burst of the captured failure (see Errors)
    * - 0x054
      - ``ERR_ADDR_HI``
      - RO
@@ -231,8 +244,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
      - [0] ``VALID``, [1] ``WRITE``, [3:2] ``RESP``, [6:4] ``JOB`` (tag of
        the job that issued the failing read or write, undefined for a
        descriptor read), [11:8] ``SOURCE``: read class or write point (see
-       Status codes). Any write clears the capture so that the next failure
-       is recorded
+       Status codes). Any write clears ``VALID`` so that the next failure is
+       recorded. The other fields keep their values until then
    * - 0x05C
      - ``FATAL_INFO``
      - RO
@@ -241,9 +254,8 @@ ignore writes. Every register resets to zero except ``ID``, ``VERSION`` and
    * - 0x060
      - ``PERF_PAGES``
      - RO
-     - Sum of ``PAGES`` over the completion records issued. A record's
-       ``PAGES`` is added in the cycle the record is issued to the write
-       channel, before its write response
+     - Sum of ``PAGES`` over the completion records, each added in the cycle
+       the record is passed to the writer, before its AW
    * - 0x064
      - ``PERF_READ_BEATS``
      - RO
@@ -265,6 +277,13 @@ wins over a count in the same cycle.
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. A cause set in the same cycle
 as a write-one-to-clear of that bit stays set.
 
+A read that completes at the third edge after a record's B handshake or later
+sees the record counted in ``COMP_TAIL`` and the ``DONE`` or ``ERROR`` it
+raises, one that completes at the fifth edge after a failing R beat or B
+response sees the failure in the error capture registers if they take it (see
+Errors), and one that completes at the second edge after the last edge the
+unit clocks receive sees ``STATUS.ASLEEP`` set.
+
 Rings
 -----
 
@@ -285,10 +304,11 @@ The block writes completion records at ``COMP_TAIL`` in job order. It reserves
 a completion slot for every job when the job enters the job table and never
 holds more than ``COMP_SIZE`` − 1 unread records plus reserved slots,
 counting from ``COMP_HEAD``. When no slot is free, dispatch waits and nothing
-is overwritten. A job's tag is free again once its record has been issued
-on the write channel, so a later job can take the tag before the record's
-write response returns. ``IN_FLIGHT`` counts jobs from their entry into the
-job table until their record is issued.
+is overwritten. A job's tag is free again once its record has been passed to
+the writer, which follows the job's last write response and last read and
+comes before the record's AW, so a later job can take the tag before the
+record is written. ``IN_FLIGHT`` counts jobs from their entry into the job
+table until their record is passed to the writer.
 
 Descriptor
 ~~~~~~~~~~
@@ -352,7 +372,7 @@ is still written in job order, with ``PAGES`` = 0.
 Completion record
 ~~~~~~~~~~~~~~~~~
 
-One 64-byte beat at ``COMP_BASE + 64 × index``.
+One 64-byte beat at ``COMP_BASE + 64 × index``. Bits not listed are zero.
 
 .. list-table::
    :header-rows: 1
@@ -482,9 +502,15 @@ it reads:
   included.
 
 The order of block-table reads against page reads is otherwise not specified.
-No byte of a page is read twice. Once a job has failed, pairs of it that were
-already issued still return and are discarded, and no further pair of it is
-issued.
+No byte of a page is read twice. For each failure of a job, the job issues no
+block-table pair past the one after the beat that holds entry e, where e is:
+
+* f + 1 for a page f that fails on a block-table beat or an address fault, so
+  at most one pair follows a failing block-table beat;
+* p + 8 for a failing K or V beat of page p;
+* q + 12 for a failing write burst of page q.
+
+Pairs of a failed job that were already issued still return and are discarded.
 
 Writes
 ~~~~~~
@@ -566,10 +592,15 @@ is ``0x20 + c`` when any failing beat of that read, or of that half for K and
 V, answered DECERR, and ``0x10 + c`` otherwise.
 
 The block stops issuing page reads for the job once it sees the error, lets
-the reads already issued return, and closes the job. Pages 0 to f − 1 are
-written in full. Of page f, only the K codes can have been written, and only
-when the failing rule is V. No V code or trailer of page f and nothing of a
-later page is written. The record reports ``PAGES`` = f.
+the reads already issued return, and closes the job. After a failing K or V
+beat, at most one more half of the job begins (its first burst presented),
+by the fourth edge after the beat, not counting edges at which AR presents a
+descriptor or block-table read. A half that has begun is read whole.
+
+Pages 0 to f − 1 are written in full. Of page f, only the K codes can have
+been written, and only when the failing rule is V. No V code or trailer of
+page f and nothing of a later page is written. The record reports
+``PAGES`` = f.
 
 Write errors
 ~~~~~~~~~~~~
@@ -577,40 +608,48 @@ Write errors
 A write burst of page p that answers SLVERR or DECERR ends the job with
 ``0x30 + w`` or ``0x40 + w``, taken from the first failing burst of page p in
 write order (K, V, trailer). The block stops reading for the job, writes
-nothing more of it, and lets the bursts already sent complete. ``PAGES`` is
-the number of leading pages whose nine bursts were all answered OKAY. The
-contents of the destination frames from the failing page on are undefined.
+nothing more of it, and lets the bursts already sent complete. No burst of
+the job's frames is presented on AW after the second edge after its first
+failing response. ``PAGES`` is the number of leading pages whose nine bursts
+were all answered OKAY. The contents of the destination frames from the
+failing page on are undefined.
 
 When a job has both a read failure at page f and a write failure at page p,
 the status and ``PAGES`` come from the lower of f and p, and from the read
 failure when f = p.
 
-Every read and write error is recorded in the error capture registers if they
-hold no earlier error, with the tag of the job that issued the failing read
-or write in ``ERR_INFO.JOB`` and the address of the failing burst in
-``ERR_ADDR``. Other jobs in flight are not affected.
+Every failing R beat and B response is passed to the error capture registers,
+with the tag of the job that issued the read or write in ``ERR_INFO.JOB`` and
+the address of its burst in ``ERR_ADDR``. The registers keep the first failure
+that reaches them until ``ERR_INFO`` is written. A failing B response reaches
+them at the first edge after its handshake, a failing descriptor, K or V beat
+at the second and a failing block-table beat at the third, so a later failure
+can be kept in place of an earlier one. Other jobs in flight are not affected.
 
 Fatal errors
 ~~~~~~~~~~~~
 
 A descriptor read error and a completion write error are fatal. The block
-stops fetching new descriptors. After a descriptor read error, every
-descriptor ahead of the failed one in ring order is taken into the job table
-as usual (its beat has already returned OKAY, since beats on ID 64 return in
-order), and the beats of the failed descriptor and of every later one are
-discarded, so ``DESC_HEAD`` ends at the failed descriptor. After a completion
-write error, prefetched descriptors that were not yet taken into the job
-table are discarded, and ``DESC_HEAD`` is the first descriptor not taken.
-Jobs in the job table run to completion and write their records. When none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
+stops fetching new descriptors. A descriptor read presented after the failing
+beat or response, which can happen up to the seventh edge after it, is
+discarded and read again after the block is re-enabled. After a descriptor
+read error, every descriptor ahead of the failed one in ring order is taken
+into the job table as usual (its beat has already returned OKAY, since beats
+on ID 64 return in order), and the beats of the failed descriptor and of every
+later one are discarded, so ``DESC_HEAD`` ends at the failed descriptor. After
+a completion write error, prefetched descriptors that were not yet taken into
+the job table are discarded, and ``DESC_HEAD`` is the first descriptor not
+taken. Jobs in the job table run to completion and write their records. When
+none is left, ``CTRL.ENABLE`` clears, ``STATUS.HALTED`` and
 ``IRQ_STATUS.FATAL`` set, and ``FATAL_INFO`` names the failing descriptor or
 completion slot. A failed completion slot is counted in ``COMP_TAIL`` like a
 written one, but raises neither ``DONE`` nor ``ERROR``. ``FATAL_INFO`` keeps
-the first failure of a halt, and the halt completes only when every record
-has been answered and no descriptor read is outstanding either, so no beat of
-an earlier fetch can arrive after software re-enables the block. Software clears ``FATAL`` and writes ``ENABLE`` =
-1, and fetching resumes at ``DESC_HEAD``. A write of ``ENABLE`` = 1 while a
-halt drains sets the bit but does not restart fetching, and the end of the
-drain clears it.
+the first failure of a halt, and the halt completes only when every record has
+been answered and no descriptor read is outstanding either, so no beat of an
+earlier fetch can arrive after software re-enables the block. Software clears
+``FATAL`` and writes ``ENABLE`` = 1, and fetching resumes at ``DESC_HEAD``. A
+write of ``ENABLE`` = 1 while a halt drains sets the bit but does not restart
+fetching, and the end of the drain clears it.
 
 Where requests meet
 -------------------
@@ -643,8 +682,8 @@ Where requests meet
        completes exactly once
    * - A job ends while later jobs wait for a tag
      - The waiting job takes the freed tag in a later cycle, while the
-       ended job's record may still wait for its write response. The record's
-       ``DONE`` and ``ERROR`` causes follow its response
+       ended job's record may still wait for its AW and its write response.
+       The record's ``DONE`` and ``ERROR`` causes follow its response
    * - A block-table error or address fault with pairs of the job in flight
      - Those pairs return and are discarded. No later job takes their beats,
        whatever tag it has
@@ -652,6 +691,9 @@ Where requests meet
      - The cause stays set
    * - New failure against a write of ``ERR_INFO``
      - The new failure stays captured
+   * - Failures that reach the error capture at one edge
+     - A descriptor read is kept over a block-table read, a block-table read
+       over a K or V read, and a K or V read over a write
 
 Power
 -----
@@ -659,12 +701,11 @@ Power
 Every unit except the front end runs on its own gated clock. The clocks run
 while a descriptor is posted (with ``ENABLE`` set), being fetched or held, a
 job is in flight, or any read, W beat or B response is outstanding, and stop
-otherwise. They also run while the block is in reset (including the two
-cycles after ``rst_n`` rises), so that every unit's flops reset, and stop from
-the edge that ends it. All unit clocks start and stop together. They tick
-from the second edge after the register write that posts a descriptor or sets
-``ENABLE`` with one posted, and no later than the third edge after the last R
-beat or B response they stop. Writes that post nothing do not wake the block.
-No flop outside the front end is enabled while the block is idle, and every
-SRAM chip enable is low. An SRAM is enabled only on a cycle that reads or
-writes it.
+otherwise. They also run while the block is in reset, up to the second rising
+edge of ``clk`` after ``rst_n`` rises, so that every unit's flops reset. All
+unit clocks start and stop together. They tick from the second edge after the
+register write that posts a descriptor or sets ``ENABLE`` with one posted, and
+no later than the third edge after the last R beat or B response they stop.
+Writes that post nothing do not wake the block. No flop outside the front end
+is enabled while the block is idle, and every SRAM chip enable is low. An SRAM
+is enabled only on a cycle that reads or writes it.

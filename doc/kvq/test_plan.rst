@@ -97,12 +97,13 @@ Checks in every test
        ``wlast`` and ``rlast`` on the last beat, payloads held until ready,
        no page read ID reused while outstanding.
    * - Reset and ready levels
-     - Valid, ready, ``pready``, ``pslverr`` and ``irq`` low in reset and in
-       the two cycles after ``rst_n`` rises. No unit clock edge after that
-       until a descriptor is posted with ``ENABLE`` set. ``rready`` and
-       ``bready`` rise with the unit clocks' first run, within two edges of
-       it, never fall again before a reset, and are high whenever a read or
-       write is presented.
+     - Valid, ready, ``pready``, ``pslverr`` and ``irq`` low in reset and at
+       the first three rising edges of ``clk`` after ``rst_n`` rises. The
+       unit clocks can tick at the first two of them, and no unit clock edge
+       follows the third until a descriptor is posted with ``ENABLE`` set.
+       ``rready`` and ``bready`` rise with the unit clocks' first run, within
+       two edges of it, never fall again before a reset, and are high
+       whenever a read or write is presented.
    * - Interrupt
      - The pin follows the enabled causes, and ``IRQ_STATUS`` holds ``DONE``
        and ``ERROR`` as the records predict.
