@@ -165,7 +165,7 @@ module shr_power_monitor
 
   // OUTPUTS IN RESET
   // The port samples above see every clock edge; these also look between
-  // edges, from the moment rst_n falls to the end of the two cycles after it rises.
+  // edges, from the moment rst_n falls up to the third edge after it rises.
   int release_edges = 0;
 
   always @(posedge clk) begin
@@ -214,7 +214,7 @@ module shr_power_monitor
   always @(negedge clk) begin
     if (!rst_n && (power_on_done || power_on_edges >= 2)) check_reset_outputs("in reset");
     else if ($time > 0 && u_core.seen_reset && release_edges < 3)
-      check_reset_outputs("in the two cycles after reset");
+      check_reset_outputs("up to the third edge after reset");
   end
 
   // OPERAND LOADS OF THE MULTIPLY ARRAY

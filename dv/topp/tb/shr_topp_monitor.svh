@@ -106,7 +106,7 @@ class shr_topp_monitor;
         // The edge that ends the partial cycle in which rst_n rose counts as the
         // first, so the two whole cycles after it are the second and third.
         cycles_out_of_reset++;
-        if (cycles_out_of_reset <= 3) check_reset_outputs("in the two cycles after reset");
+        if (cycles_out_of_reset <= 3) check_reset_outputs("up to the third edge after reset");
         step();
       end
     end
