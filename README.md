@@ -559,6 +559,11 @@ Engine:
   5 edges and broke checker rules of the reorder buffer, and meeting 3 would
   need a bypass for error beats in the read return path. After a completion
   write error and after every other halt the clocks stop by the third edge.
+- The interface specification's edge bounds for register updates, `BUSY`,
+  the descriptor reads still presented after a fatal error or an `ENABLE`
+  clear, and `rready`'s one-cycle dips were derived from the RTL and checked
+  by simulations outside the suite. The tests do not check them to the
+  cycle.
 
 Quantizer:
 
@@ -596,6 +601,11 @@ Quantizer:
   limits are, from the AXI port.
 - Two deliberate test bugs, M13 and M29, survive because they are equivalent
   in the block, and are waived with their reasons rather than proved.
+- The interface specification's edge bounds for register updates, `BUSY`,
+  the reads and writes still presented after an error, a fatal halt or an
+  `ENABLE` clear, and the block-table pairs of a failed job were derived from
+  the RTL and checked by simulations outside the suite. The tests do not
+  check them to the cycle, and the pairs of a failed job not at all.
 
 Sampler:
 
@@ -642,3 +652,7 @@ Sampler:
 - A coarse scan cannot stop at its last bin at the top level, because keys
   from 15,873 up weigh 0, so that case is covered by the histogram's unit
   testbench only.
+- The interface specification's edge bounds for register updates, `BUSY`
+  and the descriptor reads still presented after a fatal error or an
+  `ENABLE` clear were derived from the RTL and checked by simulations outside
+  the suite. The tests do not check them to the cycle.
