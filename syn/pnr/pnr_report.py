@@ -130,6 +130,15 @@ def check_chip_ports(path):
     return len(chip), off_budget
 
 
+def chip_budget_text(summary):
+    """The chip ports' count and the budget they carry, or how many miss it."""
+    if summary["chip_ports"] == 0:
+        return "none"
+    if summary["off_budget"]:
+        return f"{summary['chip_ports']}, {len(summary['off_budget'])} off budget"
+    return f"{summary['chip_ports']} at {CHIP_BUDGET['max']:.0f}/{CHIP_BUDGET['min']:.0f} ps"
+
+
 def count_drc(report, log):
     """Violations left by the router, by its report and by the last count in its log."""
     if not report.is_file():
@@ -225,7 +234,7 @@ def main():
             f"{summary['unrouted_nets']:.0f}",
             str(summary["drc"]),
             str(summary["open_ports"]),
-            f"{summary['chip_ports']}, {summary['chip_ports'] - len(summary['off_budget'])} on budget",
+            chip_budget_text(summary),
             *(f"{summary[check, corner][0][0]:.1f}" for corner in CORNERS for check in ("setup", "hold")),
             f"{summary['minutes']:.1f}",
             "fail" if found else "pass",
