@@ -317,10 +317,10 @@ or B response, against a bound of three.
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
 | Sampler's deliberate test bugs | `make mutants-topp` | 28 of 30 killed, M28 and M30 proved equivalent by eqy, none waived |
-| Proofs | `make formal` | 23 of 23 (10 engine, 8 quantizer, 5 sampler), 47 s and 39 s |
-| Lines and branches, engine units | `make coverage` | 99.5% of lines (2,539 of 2,552), 99.0% of branches (3,890 of 3,929) |
+| Proofs | `make formal` | 23 of 23 (10 engine, 8 quantizer, 5 sampler), 69 s and 55 s |
+| Lines and branches, engine units | `make coverage` | 99.5% of lines (2,544 of 2,557), 99.0% of branches (3,904 of 3,943) |
 | Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,156), 99.9% of branches (1,173 of 1,174) |
-| Lines and branches, sampler units | `make coverage` | 99.8% of lines (1,743 of 1,747), 99.8% of branches (1,876 of 1,879) |
+| Lines and branches, sampler units | `make coverage` | 99.8% of lines (1,748 of 1,752), 99.8% of branches (1,880 of 1,883) |
 | Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127, sampler 85 of 85 |
 
 Every engine unit is at 95% or more of its lines and branches; the lowest is the
@@ -336,7 +336,7 @@ sampler unit is at 98% or more of its lines and branches, with no exclusion
 of its own; the lowest is the stream reader's lines at 98.0%, where
 Verilator counts three arms of a function that do run as not covered (see
 the known issues). CI (`.ci/run`) ran all four commands for the three blocks
-in 32 minutes on an 8-core machine.
+in 44 minutes on a shared 8-core machine, against an aim of half an hour.
 
 ### Implementation
 
@@ -493,6 +493,11 @@ edge whatever the enables. Figures in mW:
 `syn/README.rst` has the method and what each figure annotates.
 
 ## Known issues
+
+All blocks:
+
+- CI runs past its aim of half an hour: 44 minutes for the four commands on
+  a shared 8-core machine.
 
 Engine:
 
