@@ -15,7 +15,7 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # A unit port that is also a port of the block (the APB, the AXI manager and
 # the interrupt) is a chip port.
 set reset_port [get_ports rst_n]
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
+set inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 set chip_port_patterns {apb_* m_axi_* irq}
 
@@ -60,12 +60,12 @@ set unit_output_max 1500
 set unit_min 20
 
 if {$unit_mode} {
-  set chip_inputs [select_ports $data_inputs $chip_port_patterns 1]
+  set chip_inputs [select_ports $inputs $chip_port_patterns 1]
   set chip_outputs [select_ports $data_outputs $chip_port_patterns 1]
-  set unit_inputs [select_ports $data_inputs $chip_port_patterns 0]
+  set unit_inputs [select_ports $inputs $chip_port_patterns 0]
   set unit_outputs [select_ports $data_outputs $chip_port_patterns 0]
 } else {
-  set chip_inputs $data_inputs
+  set chip_inputs $inputs
   set chip_outputs $data_outputs
   set unit_inputs {}
   set unit_outputs {}
@@ -99,17 +99,11 @@ if {[llength $unit_outputs] > 0} {
   set_output_delay -clock clk {*}$port_reference -min $unit_min $unit_outputs
 }
 
-# The reset port gets the budget of a unit's inputs. At the top its only
-# readers are the asynchronous pins of the synchronizer, so no path from it is
-# timed. A unit's reset port is the synchronizer's output, and once layout has
-# built its tree recovery and removal from it are timed like any input.
-if {$unit_mode} {
-  set_input_delay -clock clk {*}$port_reference -max $unit_input_max $reset_port
-  set_input_delay -clock clk {*}$port_reference -min $unit_min $reset_port
-} else {
-  set_input_delay -clock clk -max $chip_max $reset_port
-  set_input_delay -clock clk -min $chip_min $reset_port
-}
+# The reset port is among the inputs above, with the budget of the other
+# inputs. At the top its only readers are the asynchronous pins of the
+# synchronizer, so no path from it is timed. A unit's reset port is the
+# synchronizer's output, and once layout has built its tree recovery and
+# removal from it are timed like any input.
 if {!$unit_mode || !$reset_timed} {
   set_false_path -from $reset_port
 }
