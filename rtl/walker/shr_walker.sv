@@ -126,6 +126,7 @@ module shr_walker
   scan_t scan_head;
   logic scan_live;
   logic scan_drop;
+  logic scan_take;
 
   // QUERY
   logic [2:0] query_head_q;
@@ -505,8 +506,9 @@ module shr_walker
   assign cand_new_line = first_line_q || cand_page[PAGE_W-1:4] != prev_line_q;
   assign produce = state_q == ST_PASS2 && !abort_q && cand_valid && fq_space &&
       (!params_q.page_list || list_page_ready) && (!cand_new_line || issue_free);
-  assign scan_pop = scan_drop || (scan_valid && scan_live && state_q == ST_PASS2 &&
-                                  prod_q == PROD_SCAN && (scan_head.none || produce));
+  assign scan_take = scan_valid && scan_live && state_q == ST_PASS2 && prod_q == PROD_SCAN &&
+      (scan_head.none || produce);
+  assign scan_pop = scan_drop || scan_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,7 +528,7 @@ module shr_walker
       unique case (prod_q)
         PROD_FIRST: if (produce) prod_q <= PROD_SCAN;
         PROD_SCAN:
-        if (scan_pop && scan_head.last) begin
+        if (scan_take && scan_head.last) begin
           prod_q <= PROD_TAIL;
           prod_page_q <= page_t'(params_q.pages - count_t'(4));
         end
@@ -680,7 +682,7 @@ module shr_walker
     end else begin
       if (rd_take && walker_axi_rd_req.tag.cls inside {CLASS_BT_PASS1, CLASS_SUMMARY}) begin
         walker_fe_pass1 <= 1'b1;
-      end else if ((scan_pop && scan_live && scan_head.last) ||
+      end else if ((scan_take && scan_head.last) ||
                    (rd_take && walker_axi_rd_req.tag.cls == CLASS_END_ATTEND)) begin
         walker_fe_pass1 <= 1'b0;
       end
