@@ -147,7 +147,7 @@ software programs them.
      - ``CTRL``
      - RW
      - [0] ``ENABLE``: fetch descriptors. After a write that clears it, at
-       most two descriptor reads are still presented, all by the third edge
+       most two descriptor reads are still presented, all by the fourth edge
        after the write when there is no AR backpressure. Those descriptors,
        like every one already fetched, are taken and run while it is clear.
        Cleared by the block on a fatal halt. [1] ``CLEAR_COUNTERS``: write 1
@@ -587,8 +587,8 @@ Fatal errors
 A descriptor read error and a completion write error are fatal, and the block
 stops fetching new descriptors. At most two descriptor reads are still
 presented after the handshake of the failing beat or B response. Without AR
-backpressure they are presented by the fourth edge after a failing descriptor
-beat and by the third after a failing B response. Their beats are discarded,
+backpressure they are presented by the fifth edge after a failing descriptor
+beat and by the fourth after a failing B response. Their beats are discarded,
 and those descriptors are read again after recovery. After a descriptor read
 error, every descriptor ahead of the failed one in ring order is taken into
 the job table as usual, and the beats of the failed descriptor and of every

@@ -596,9 +596,12 @@ Quantizer:
   because the reader's queue has as many places as there are tags and a job
   leaves it before its tag frees, but this is not proved.
 - The testbench's check that no ninth job holds a tag counts a job as holding
-  it only while the job has reads, bursts or records still to come, and it
-  allows descriptor reads up to 8 cycles after a failing descriptor beat,
-  because the specification gives no latency for the stop.
+  it only while the job has reads, bursts or records still to come.
+- `kvq-desc-error-window` fails a descriptor read only when it is accepted
+  more than eight edges after the failing descriptor beat, one edge later than
+  the specification's bound of the seventh edge (Fatal errors). The test keeps
+  `arready` high, so a read presented on the eighth edge still passes, and the
+  suite does not check the bound to the edge.
 - The pair store full is an SVA cover property in the reader's bound
   checker. The coverage data of `make coverage` record it as hit (in six
   tests, `kvq-long-then-short` among them), but it is not one of the cover
