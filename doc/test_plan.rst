@@ -642,6 +642,20 @@ reads ``VALID`` back as 0.
        and 16, with infinities and NaNs past L
    * - ``top-long-context``
      - L = 131,072 with k = 2 and H = 1, and a short job behind it
+   * - ``top-selection-after-failure``
+     - An attend with the page list (k = 40 over 60 pages, or k = 200 and 256
+       over 280 and 300 pages) fails with SLVERR and DECERR on the pass-2 read
+       of block-table beat 1 or 2, which pass 1 read without error. Its pages
+       below that beat have zero summaries, so the read goes out with most of
+       the selection still to come. One to four short attends with the page
+       list (n = 6 to 13, k = 1 to 4, H = 1 to 4, pass 1 in all but the
+       full-selection ones) run behind it, and one ahead of it in one case.
+       Every short job must write its own page list, read K and V of exactly
+       its selected pages and write the output over them. Read latency is
+       drawn per burst from 10 to 150 cycles, with R beats interleaved. The
+       model's error responses depend on the address alone, so the failing
+       job is predicted with a failing last V beat, and its status is then
+       set to the pass-2 block-table code from the Status codes table
 
 The specification leaves some points open, and these tests take the strict
 reading:

@@ -46,6 +46,7 @@ class shr_axi_memory;
 
   // SETTINGS
   int read_latency;  // cycles from AR to the first R beat
+  int read_latency_max;  // above read_latency: each burst draws its own latency up to this
   int write_latency;  // cycles from the last W beat to B
   bit backpressure;  // random stalls on AR, R, AW, W and B
   int stall_percent[5];  // per channel, in shr_channel_e order
@@ -74,6 +75,7 @@ class shr_axi_memory;
     this.memory = memory;
     this.rng = rng;
     read_latency = 300;
+    read_latency_max = 0;
     write_latency = 20;
     backpressure = 0;
     foreach (stall_percent[i]) stall_percent[i] = 30;
@@ -173,6 +175,9 @@ class shr_axi_memory;
     if (burst.beats > 8) burst.beats = 8;
     burst.sent = 0;
     burst.ready_cycle = vif.cycle + 64'(read_latency);
+    if (read_latency_max > read_latency) begin
+      burst.ready_cycle += 64'(rng.range(0, read_latency_max - read_latency));
+    end
 
     // data is taken when the address is accepted
     for (int beat = 0; beat < burst.beats; beat++) begin

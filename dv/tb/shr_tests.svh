@@ -53,7 +53,8 @@ class shr_tests;
       "registers": register_rules();
       "ring-full": ring_full();
       "validation", "read-errors", "write-errors", "fatal-halt", "address-fault", "table-end",
-      "desc-ring", "comp-ring", "in-flight", "limits", "lengths", "long-context":
+      "desc-ring", "comp-ring", "in-flight", "limits", "lengths", "long-context",
+      "selection-after-failure":
       shr_error_tests::run_test(env, name);
       "cover-shapes", "cover-wide": shr_coverage_tests::run_test(env, name);
       default: env.scoreboard.error($sformatf("no test named %s", name));

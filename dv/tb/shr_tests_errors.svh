@@ -100,6 +100,36 @@ class shr_port_log;
 
 endclass
 
+// Answers one read of a given address and length with an error, so that a
+// block-table beat can fail on its pass-2 read after pass 1 read it without
+// error.
+class shr_burst_error extends shr_read_source;
+
+  longint unsigned addr;
+  int beats;  // 0 while disarmed
+  logic [1:0] resp;
+  int hits;
+
+  function new();
+    beats = 0;
+    hits  = 0;
+  endfunction
+
+  function void arm(longint unsigned addr, int beats, logic [1:0] resp);
+    this.addr = addr;
+    this.beats = beats;
+    this.resp = resp;
+    hits = 0;
+  endfunction
+
+  virtual function void fill(shr_read_burst burst);
+    if (beats == 0 || burst.addr != addr || burst.beats != beats) return;
+    for (int beat = 0; beat < burst.beats; beat++) burst.resp[beat] = resp;
+    hits++;
+  endfunction
+
+endclass
+
 class shr_error_tests;
 
   shr_env env;
@@ -140,6 +170,7 @@ class shr_error_tests;
       "limits": tests.limits();
       "lengths": tests.lengths();
       "long-context": tests.long_context();
+      "selection-after-failure": tests.selection_after_failure();
       default: env.scoreboard.error($sformatf("no error test named %s", test_name));
     endcase
   endtask
@@ -1150,5 +1181,167 @@ class shr_error_tests;
     void'(attend(context_, 2, 3, 310, 0, 0));
     env.run_batch();
   endtask
+
+  // SELECTION AFTER A FAILED JOB
+  // An attend fails on a pass-2 block-table read while most of its selection
+  // is still to come from the selector. Short attends with the page list run
+  // behind it, and each must list and read exactly its own selection. The
+  // memory answers in 10 to 150 cycles with R beats interleaved.
+  task selection_after_failure();
+    shr_burst_error failure;
+    failure = new();
+    env.axi_memory.read_latency = 10;
+    env.axi_memory.read_latency_max = 150;
+    env.axi_memory.reorder = 1;
+    env.axi_memory.interleave = 1;
+    env.axi_memory.source = failure;
+    for (int resp = 2; resp <= 3; resp++) begin
+      for (int arrangement = 0; arrangement < 6; arrangement++) begin
+        selection_case(failure, 2'(resp), arrangement);
+      end
+    end
+    env.axi_memory.source = null;
+  endtask
+
+  // The failing job's pages, k and failing block-table beat, and the short
+  // jobs as pages, k, heads and tokens missing from the last page. The failing
+  // job goes in at position place among the short jobs.
+  task selection_case(shr_burst_error failure, logic [1:0] resp, int arrangement);
+    int pages;
+    int topk;
+    int line;
+    int place;
+    int shapes[$][4];
+    shr_ref_job failed;
+    shr_ref_job later[$];
+    longint unsigned start;
+
+    place = 0;
+    line  = 1;
+    case (arrangement)
+      0: begin
+        pages  = 60;
+        topk   = 40;
+        shapes = '{'{7, 1, 1, 0}};
+      end
+      1: begin
+        pages  = 280;
+        topk   = 256;
+        shapes = '{'{7, 1, 1, 0}};
+      end
+      2: begin
+        pages  = 280;
+        topk   = 256;
+        shapes = '{'{7, 1, 1, 0}, '{9, 2, 2, 5}, '{12, 3, 1, 15}};
+      end
+      3: begin
+        pages  = 280;
+        topk   = 256;
+        place  = 1;
+        shapes = '{'{8, 1, 1, 3}, '{10, 2, 1, 0}, '{6, 1, 2, 9}, '{7, 1, 3, 0}};
+      end
+      4: begin
+        pages  = 300;
+        topk   = 256;
+        line   = 2;
+        shapes = '{'{7, 1, 1, 12}, '{6, 1, 1, 0}, '{13, 4, 3, 7}};
+      end
+      default: begin
+        pages  = 280;
+        topk   = 200;
+        shapes = '{'{7, 1, 2, 0}, '{11, 2, 4, 1}};
+      end
+    endcase
+
+    start = env.axi.cycle;
+    foreach (shapes[i]) begin
+      shr_context context_;
+      shr_ref_job job;
+      int length;
+      if (i == place) failed = failing_attend(pages, topk, line, resp, failure);
+      length = 16 * shapes[i][0] - shapes[i][3];
+      context_ = env.new_context(shapes[i][0], shapes[i][2], length, SUMMARY_RANDOM);
+      job = attend(context_, shapes[i][2], shapes[i][1], length, 1, i % 2);
+      expect_status(job, 8'h00);
+      if (i >= place) later.push_back(job);
+    end
+    env.run_batch();
+
+    check(failure.hits == 1, $sformatf(
+          "arrangement %0d: %s on the pass-2 read of block-table beat %0d alone (%0d reads)",
+          arrangement,
+          resp == DECERR ? "DECERR" : "SLVERR",
+          line,
+          failure.hits
+          ));
+    check(ports.writes_in(failed.descriptor.output_addr, 512, start) == 0, $sformatf(
+          "arrangement %0d: no output of the failed job", arrangement));
+    foreach (later[i]) check_selection(later[i]);
+    check_read_capture(SHR_CLASS_BT_PASS2, resp);
+    clear_capture();
+    failure.arm(0, 0, 2'b00);
+  endtask
+
+  // An attend with H = 2 and the page list whose pages below block-table beat
+  // line have zero summaries, so that its first selected page after page 0
+  // sits on that beat and the pass-2 read of the beat goes out with little
+  // else in flight. That read fails.
+  function shr_ref_job failing_attend(int pages, int topk, int line, logic [1:0] resp,
+                                      shr_burst_error failure);
+    shr_context context_;
+    shr_ref_job job;
+
+    context_ = env.new_context(pages, 2, 16 * pages, SUMMARY_RANDOM);
+    for (int page = 1; page < 16 * line; page++) begin
+      for (int beat = 0; beat < 8; beat++) begin
+        env.memory.write_line(context_.frame_addr(page) + 8192 + 64 * beat, '0);
+      end
+    end
+
+    // The model's responses depend on the address alone, so it cannot fail a
+    // pass-2 read of a beat that pass 1 read without error. The job is
+    // predicted with its last V beat failing instead, which keeps every read
+    // and no output, and then given the status of the pass-2 block-table read.
+    env.memory.add_read_error(context_.frame_addr(pages - 1) + 8192 - 64, 64, resp);
+    job = attend(context_, 2, topk, 16 * pages, 1, 1);
+    env.memory.read_errors.delete();
+    expect_status(job, read_code(SHR_CLASS_VALUE, resp));
+    job.status = read_code(SHR_CLASS_BT_PASS2, resp);
+    job.record[32+:8] = job.status;
+    foreach (job.writes[i]) begin
+      if (job.writes[i].point == SHR_WRITE_COMPLETION) begin
+        job.write_lines[job.writes[i].first_line] = job.record;
+      end
+    end
+    env.model.image.write_line(job.comp_addr, job.record);
+
+    if (job.selected.size() < 2 || job.selected[1] / 16 != line) begin
+      env.scoreboard.error(
+          $sformatf("job %0d: first scored page selected is not on beat %0d", job.desc_index, line
+          ));
+    end
+    failure.arm(context_.block_table + 64 * line, 1, resp);
+    return job;
+  endfunction
+
+  // A job behind the failed one lists and reads its whole selection.
+  function void check_selection(shr_ref_job job);
+    shr_job_record record;
+    bit listed;
+    record = record_of(job);
+    if (record == null || !record.completed) begin
+      env.scoreboard.error($sformatf("job %0d never completed", job.desc_index));
+      return;
+    end
+    listed = 1;
+    foreach (job.writes[i]) begin
+      if (job.writes[i].point == SHR_WRITE_PAGE_LIST && !record.write_seen[i]) listed = 0;
+    end
+    check(listed && record.reads_complete(), $sformatf(
+          "job %0d: %0d pages listed and read after the failed job",
+          job.desc_index,
+          job.selected.size()
+          ));
+  endfunction
 
 endclass

@@ -48,6 +48,7 @@ TOP_TEST_SEEDS := \
   limits:50 \
   lengths:51 \
   long-context:52 \
+  selection-after-failure:53 \
   power:33 \
   cover-shapes:71 \
   cover-wide:72 \
