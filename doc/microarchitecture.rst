@@ -134,9 +134,11 @@ Attend data path
   walker, ``last`` on the final one. The walker merges page 0 before and pages
   n − 4 to n − 1 after the scan.
 * If the selector receives the job's end marker (``score_t.end_marker``)
-  before ``last``, it clears its state and sends one ``scan_t`` with ``none``
-  and ``last`` set. The walker consumes scan items until ``last`` for every job
-  that runs pass 1, also after an error.
+  before ``last``, or with no job open as for a full-select job, it clears its
+  state and sends one ``scan_t`` with ``none`` and ``last`` set. Every attend
+  job thus gets exactly one item with ``last``, in job order, and the walker
+  consumes scan items until that item for every attend job, also after an
+  error.
 * K beats (``tag.part`` = burst, two tokens a burst, beat b of the burst is
   token 2 × part + b / 4, group b mod 4) give one ``logit_t`` per token after
   the four beats. Tokens at or past ``tag.tokens`` are masked: their K beats

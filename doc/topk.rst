@@ -158,15 +158,29 @@ End markers
 
    * - Marker arrives
      - Selector
-   * - With no job open, job has ``full_select``
-     - Accepts it and does nothing
-   * - With no job open, or in pass 1, for a pass-1 job
+   * - With no job open
+     - Sends one item with ``none`` and ``last``
+   * - In pass 1
      - Drops the job and sends one item with ``none`` and ``last``
    * - After the last score, before the scan ends
      - Accepts it and finishes the scan, then takes no score until the scan
        ends
    * - After the scan
      - Closes the job
+
+A full-select job has no scores, so its marker always finds no job open and
+gets the item too. Every attend job therefore gets exactly one item with
+``last``, in job order, and the walker counts on this to tell jobs with the
+same tag apart (Page walker, section Errors). The marker rules read nothing
+from the job table, because a marker can wait in the score queue behind a long
+scan until the front end has completed its job and given the tag to the next
+one.
+
+The same wait can hold a failed job's first score, so k, which is read from
+the job table with that score, can be another job's field, or the field of an
+append or an invalid descriptor. The selector therefore holds it to 1 to
+``HEAP_SIZE``. The failed job's items are dropped by the walker, and its scan
+still ends with exactly one item with ``last``.
 
 Operations and records still in flight when a job is dropped run to their end
 and are harmless, because the next job clears the count and the live flags.
@@ -178,12 +192,15 @@ Verification
 
 ``make test-topk`` runs the unit testbench on score streams from a generator
 that selects the expected pages by sorting in Python (higher score first, NaN
-last, zero signs and subnormals equal, lower page first). The 33 jobs cover k
+last, zero signs and subnormals equal, lower page first), or expects the one
+item with ``none`` and ``last`` by the end-marker rules. The 38 jobs cover k
 from 1 to 256, up to 8,187 scored pages, wide random scores with NaN, ±0, ±Inf
 and subnormals, few distinct values, all scores equal, ascending and
 descending streams, back-to-back jobs on all four tags, aborted jobs,
-``full_select`` jobs, end markers during the scan, a reset in pass 1 and one in
-the scan, and random and bursty walker backpressure. ``make
+``full_select`` jobs, end markers during the scan, jobs whose tag is given to a
+job with the other ``full_select`` flag and another k before the marker
+arrives, a reset in pass 1 and one in the scan, and random and bursty walker
+backpressure. ``make
 test-topk-random-start`` runs another seed's jobs from a random state of
 every selector flop. ``make test-topk-verilator`` runs the seed-1 jobs of
 ``make test-topk`` on Verilator, and ``make coverage`` merges the line and
@@ -233,6 +250,13 @@ The checker ``shr_topk_checker`` asserts the following.
    * - ``scan_ascending``, ``none_is_last``
      - Scan items leave in strictly ascending page order, and an item with
        ``none`` is the last
+   * - ``abort_item_answers_marker``
+     - A marker taken with no job open, or before the job's last score, is
+       answered two cycles later by an item of its job with ``none`` and
+       ``last``
+   * - ``abort_item_only_when_owed``, ``one_abort_owed``
+     - No other item carries ``none``, and no marker is taken while such an
+       item is still owed
 
 ``make formal`` checks heap order and the kept set on the whole heap at 8
 entries, RAM level and leaf included (Formal proofs, section Heap).

@@ -258,6 +258,49 @@ module shr_topk_checker
       topk_walker_scan_valid && topk_walker_scan.none |-> topk_walker_scan.last)
   else $error("scan item with none but not last");
 
+  // ABORT ITEMS
+  // An end marker that meets no open job, or a job still short of its last score, is answered
+  // by exactly one item with none and last, whatever the job's parameters say. The output flop
+  // is empty whenever such a marker is taken, so the item is offered two cycles later.
+  logic marker_in;
+  logic scoring;  // a job has scores but not its last one
+  logic abort_owed;
+  job_t abort_job;
+
+  assign marker_in = mul_topk_score_valid && topk_mul_score_ready && mul_topk_score.end_marker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scoring <= 1'b0;
+      abort_owed <= 1'b0;
+      abort_job <= '0;
+    end else begin
+      if (score_in) scoring <= !mul_topk_score.last;
+      else if (marker_in) scoring <= 1'b0;
+      if (marker_in && (opening || scoring)) begin
+        abort_owed <= 1'b1;
+        abort_job  <= mul_topk_score.job;
+      end else if (topk_walker_scan_valid && walker_topk_scan_ready && topk_walker_scan.none) begin
+        abort_owed <= 1'b0;
+      end
+    end
+  end
+
+  abort_item_answers_marker :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      marker_in && (opening || scoring) |=> ##1 topk_walker_scan_valid &&
+          topk_walker_scan.none && topk_walker_scan.last && topk_walker_scan.job == abort_job)
+  else $error("end marker of job %0d not answered by an item with none and last", abort_job);
+
+  abort_item_only_when_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      topk_walker_scan_valid && topk_walker_scan.none |-> abort_owed)
+  else $error("item with none that answers no end marker");
+
+  one_abort_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) marker_in |-> !abort_owed)
+  else $error("end marker taken while an abort item is still owed");
+
   // Pages of one job leave in strictly ascending order.
   logic  previous_valid;
   page_t previous_page;

@@ -61,10 +61,9 @@ module shr_topk
   logic score_in;
   logic marker_in;
   logic [TOPK_W-1:0] params_topk;
-  logic params_full_select;
+  logic [TOPK_W-1:0] opening_topk;
   logic opening;
   node_t count_now;
-  logic [TOPK_W-1:0] topk_now;
   entry_t item;
   entry_t root;
   logic do_insert;
@@ -78,14 +77,18 @@ module shr_topk
   assign score_in = accept && !mul_topk_score.end_marker;
   assign marker_in = accept && mul_topk_score.end_marker;
   assign params_topk = fe_all_job_params[mul_topk_score.job].topk;
-  assign params_full_select = fe_all_job_params[mul_topk_score.job].full_select;
   assign opening = state == ST_IDLE;
   assign count_now = opening ? '0 : count;
-  assign topk_now = opening ? params_topk : topk;
+
+  // k is read from the job table at the job's first score or marker. The tag of a job that has
+  // already failed may belong to a new job by then, so k is held to 1 to HEAP_SIZE: that job's
+  // items are dropped, and its scan still sends exactly one item with last set.
+  assign opening_topk = params_topk == '0 ? TOPK_W'(1) :
+      (params_topk > TOPK_W'(HEAP_SIZE) ? TOPK_W'(HEAP_SIZE) : params_topk);
   assign item = '{rank: score_rank(mul_topk_score.score), page: mul_topk_score.page};
 
   // A page fills an open slot, or replaces the root only when it ranks above it.
-  assign do_insert = count_now < node_t'(topk_now);
+  assign do_insert = opening || count < node_t'(topk);
   assign do_replace = !do_insert && entry_below(root, item);
   assign op_enter = score_in && (do_insert || do_replace);
   assign size = do_insert ? count_now + node_t'(1) : count_now;
@@ -169,7 +172,7 @@ module shr_topk
         end_seen_next = 1'b0;
         if (!op_enter) count_next = '0;
         if (score_in) state_next = mul_topk_score.last ? ST_FLUSH : ST_PASS1;
-        else if (marker_in && !params_full_select) state_next = ST_ABORT;
+        else if (marker_in) state_next = ST_ABORT;
       end
       ST_PASS1: begin
         if (score_in && mul_topk_score.last) state_next = ST_FLUSH;
@@ -219,7 +222,7 @@ module shr_topk
     end else begin
       if (accept && opening) begin
         job  <= mul_topk_score.job;
-        topk <= params_topk;
+        topk <= opening_topk;
       end
       state <= state_next;
       count <= count_next;

@@ -3,6 +3,8 @@
 
 The selection is made here by sorting, not by a heap: higher score first, NaN below
 every number, subnormals and -0 equal to +0, and the lower page first among equals.
+A job whose end marker comes before its last score, or with no scores at all, must get
+one item with none and last instead, written as -1.
 """
 
 import argparse
@@ -88,7 +90,7 @@ def make_scores(rng, count, kind):
 def job_line(job):
     return " ".join(str(job[name]) for name in
                     ("tag", "topk", "full_select", "abort", "end_mode", "gap_mode", "ready_mode",
-                     "measure", "reset_mode"))
+                     "measure", "reset_mode", "reuse"))
 
 
 def main():
@@ -137,6 +139,13 @@ def main():
                           full_select=1 if rng.random() < 0.1 else 0))
         if plans[-1]["full_select"]:
             plans[-1]["abort"] = -1
+    # The tag passes to a job with the other full_select flag and another k before the end
+    # marker arrives, as when the marker waits behind a long scan.
+    plans.append(dict(full_select=1, topk=30, scored=0, kind="wide", reuse=1))
+    plans.append(dict(topk=64, scored=65, kind="wide", abort=0, reuse=1))
+    plans.append(dict(topk=16, scored=100, kind="wide", abort=40, reuse=1))
+    plans.append(dict(topk=10, scored=50, kind="ties", end_mode=END_DURING_SCAN, reuse=1))
+    plans.append(dict(topk=3, scored=4, kind="wide", gap_mode=GAP_FAST, reuse=1))
 
     lines = [str(len(plans))]
     for index, plan in enumerate(plans):
@@ -145,7 +154,8 @@ def main():
                    gap_mode=plan.get("gap_mode", GAP_SPEC),
                    ready_mode=plan.get("ready_mode", READY_RANDOM),
                    measure=plan.get("measure", 0),
-                   reset_mode=plan.get("reset_mode", RESET_NONE))
+                   reset_mode=plan.get("reset_mode", RESET_NONE),
+                   reuse=plan.get("reuse", 0))
         scores = [] if job["full_select"] else make_scores(rng, plan["scored"], plan["kind"])
         if job["reset_mode"] != RESET_NONE:
             if job["abort"] >= 0:
@@ -155,7 +165,8 @@ def main():
             scores = scores[:job["abort"]]
             expected = None
         elif job["full_select"]:
-            expected = []
+            # No scores, so the end marker meets no open job.
+            expected = None
         else:
             expected = select(scores, job["topk"])
         lines.append(job_line(job) + f" {len(scores)}")

@@ -139,7 +139,7 @@ module tb_topk;
     string path;
     int file;
     int jobs;
-    int tag, topk, full_select, abort, end_mode, gap_mode, measure, reset_mode, count;
+    int tag, topk, full_select, abort, end_mode, gap_mode, measure, reset_mode, reuse, count;
     int expected_count;
     logic [31:0] bits;
     int page;
@@ -171,7 +171,7 @@ module tb_topk;
     for (int job_index = 0; job_index < jobs; job_index++) begin
       if ($fscanf(
               file,
-              "%d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d",
               tag,
               topk,
               full_select,
@@ -181,8 +181,9 @@ module tb_topk;
               ready_mode,
               measure,
               reset_mode,
+              reuse,
               count
-          ) != 10) begin
+          ) != 11) begin
         $fatal(1, "bad job header %0d", job_index);
       end
       scores.delete();
@@ -255,10 +256,14 @@ module tb_topk;
         marker = '0;
         marker.job = job_t'(tag);
         marker.end_marker = 1'b1;
+        if (reuse) begin
+          job_params[tag].full_select <= !full_select[0];
+          job_params[tag].topk <= TOPK_W'(topk % TOPK_MAX + 1);
+        end
         if (full_select || abort >= 0 || end_mode == END_DURING_SCAN) begin
           send(marker, $urandom_range(40, 0));
           release_score();
-          if (!full_select) wait_last(job_index);
+          wait_last(job_index);
         end else begin
           // The scan has not begun yet, so this wait takes at least one cycle.
           release_score();
@@ -266,15 +271,13 @@ module tb_topk;
           send(marker, $urandom_range(5, 0));
           release_score();
         end
-        if (full_select) repeat (20) @(posedge clk);
       end
 
       // check
       job_ok = 1'b1;
-      if (abort >= 0) begin
+      if (expected_count < 0) begin
         if (received.size() != 1 || !received[0].none || !received[0].last) begin
-          $error("job %0d: aborted job gave %0d items, want one with none and last", job_index,
-                 received.size());
+          $error("job %0d: %0d items, want one with none and last", job_index, received.size());
           job_ok = 1'b0;
         end
       end else begin
@@ -298,9 +301,9 @@ module tb_topk;
       if (job_ok) passed++;
       else failed++;
 
-      $display("job %0d: tag %0d k %0d scores %0d%s%s, %0d items, %s", job_index, tag, topk, count,
-               full_select ? " full select" : "", abort >= 0 ? " aborted" : "", received.size(),
-               job_ok ? "ok" : "MISMATCH");
+      $display("job %0d: tag %0d k %0d scores %0d%s%s%s, %0d items, %s", job_index, tag, topk,
+               count, full_select ? " full select" : "", abort >= 0 ? " aborted" : "",
+               reuse ? " tag reused" : "", received.size(), job_ok ? "ok" : "MISMATCH");
       if (measure && abort < 0 && !full_select) begin
         $display(
             "job %0d: drain %0d cycles (last score to first page), scan %0d cycles (first to last page), %0d in all",
