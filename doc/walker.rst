@@ -173,8 +173,25 @@ failure. The walker then drains its page-list writes and issues the end
 marker. The marker carries ``ADDRESS_FAULT`` or the page-list status,
 whichever came first, and otherwise 0, since the AXI engine fills in read
 errors. Beats and selector items of any job that is no longer being issued
-are dropped. A page-list beat that is only partly filled when a job fails is
-not written.
+are dropped.
+
+Selector items carry only the job tag, and the front end gives a tag to a new
+job as soon as the old job's record is written. A job that fails early in
+pass 2 can have its record written while the selector is still scanning its
+pages, so a later job with the same tag may already be issuing. We therefore
+count the open selection streams in ``scan_open_q``. Every attend job opens one
+when it is set up, and its one item with ``last`` closes it, taken or dropped.
+That item is the job's last selected page or the selector's abort item, which
+a full-select job also gets (Top-k selector, section End markers). The live
+job takes items only while its own stream is the only one open, and items of
+earlier streams are dropped whatever their tag. At most 12 streams can be
+open, one for each of:
+
+* the four tags,
+* the five entries of the multiply array's score queue, each of which can hold
+  the end marker of a job whose tag is already free,
+* the selector's own job, with its output flop,
+* the two entries of the scan input buffer.
 
 Decisions left open by the specification
 ----------------------------------------
@@ -194,21 +211,29 @@ Decisions left open by the specification
   taken when the job fails first. ``walker_fe_pass2`` is high from the cycle
   after the first pass-2 read is taken until the last V burst, or the end
   marker of a failed job, is taken.
-* No page-list beat is written after the job has failed.
+* Once the job is marked failed (``abort_q``, set one cycle after an error
+  notice, an error beat or an address fault, and two cycles after a failed
+  page-list B response), no page is added to the page list, the beat being
+  filled is dropped whether it is full or not, and no beat moves to the write
+  port. A beat already presented on the write port stays there until the
+  write path takes it, so it is written, and the end marker waits for its B
+  response.
 
 Unit test
 ---------
 
 ``make test-walker`` generates its cases and expected results with
-``dv/unit/walker/gen_walker_vectors.py`` from the interface specification
-(the BF16 merge uses the shared arithmetic reference), and runs the
-testbench, which plays the front end, the AXI engine (reads taken with random
-ready, 150 to 300 cycles of latency, in-order delivery, error notices and B
-responses), and the selector. It checks the exact read sequence of every job
-(block-table reads as their own sequence, since their place among the others
-is not specified, and a prefix where a read fails), the end markers, the page
-list, the summary writes and the done reports. The assertions of
-``dv/checkers/shr_walker_checker.sv`` are bound in.
+``dv/unit/walker/gen_walker_vectors.py`` from the interface specification (the
+BF16 merge uses the shared arithmetic reference), and runs the testbench,
+which plays the front end, the AXI engine (reads taken with random ready, 150
+to 300 cycles of latency, in-order delivery, error notices and B responses),
+and the selector. As in the block, a failed attend frees its tag when its end
+marker is delivered, even while the selector is still sending its items. It
+checks the exact read sequence of every job (block-table reads as their own
+sequence, since their place among the others is not specified, and a prefix
+where a read fails), the end markers, the page list, the summary writes and
+the done reports. The assertions of ``dv/checkers/shr_walker_checker.sv`` are
+bound in.
 
 .. list-table::
    :header-rows: 1
@@ -229,19 +254,21 @@ the wait for the selector and the first block-table round trip, and the
 testbench's stream stalls one cycle in ten, so the second figure is not the
 standard job's pass-2 rate.
 
-The cases are small attends with every page selected (n = 1, 3, k + 5 and
-40), pass-1 attends (n = k + 6, 150 pages over three block-table groups with
-every selected page on a new block-table line, 300 pages), a chain of appends
-to slots 0 to 6 of one frame with attends on that frame between them, a slot-0
+The cases are small attends with every page selected (n = 1, 3, k + 5 and 40),
+pass-1 attends (n = k + 6, 150 pages over three block-table groups with every
+selected page on a new block-table line, 300 pages), a chain of appends to
+slots 0 to 6 of one frame with attends on that frame between them, a slot-0
 append followed at once by an attend on its frame, 17 independent appends,
 address faults in pass 1, pass 2 and an append (with frames ending exactly at
 2^40, which must not fault), read errors on a summary, a pass-1 and a pass-2
 block-table read, a V burst, an append key, an append summary and an append
 block-table beat, page-list and summary write errors, a page-list B that
-returns 1,000 cycles late, and 16 random attends and appends. Summary B
-responses of the first hazard cases are held back 1,500 cycles so that the
-stall is certain to happen. A second run starts the walker's flops from
-random values.
+returns 1,000 cycles late, 16 random attends and appends, and a pass-1 attend
+that fails at its first K burst while the selector still has most of its 256
+pages to send (the testbench sends them at a quarter of its usual rate),
+followed by four jobs of which the last takes its tag. Summary B responses of
+the first hazard cases are held back 1,500 cycles so that the stall is certain
+to happen. A second run starts the walker's flops from random values.
 
 Deliberate test bugs
 --------------------

@@ -55,6 +55,11 @@ module shr_walker
   localparam int unsigned BT_BEAT_BITS = PAGE_W - 4;
   localparam int unsigned ENTRY_BITS = 32;
   localparam int unsigned FRAME_UNITS = FRAME_BYTES / 512;
+  // Open selection streams: the four tags, the end markers that the multiply array's score queue
+  // can hold, the selector's own job with its output flop, and the two items of the scan buffer.
+  localparam int unsigned SCORE_QUEUE_DEPTH = 5;
+  localparam int unsigned STREAMS_MAX = JOBS + SCORE_QUEUE_DEPTH + 3;
+  localparam int unsigned STREAM_COUNT_BITS = $clog2(STREAMS_MAX + 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -127,6 +132,10 @@ module shr_walker
   logic scan_live;
   logic scan_drop;
   logic scan_take;
+  logic [STREAM_COUNT_BITS-1:0] scan_open_q;
+  logic scan_turn;
+  logic scan_opens;
+  logic scan_closes;
 
   // QUERY
   logic [2:0] query_head_q;
@@ -266,9 +275,26 @@ module shr_walker
 
   // SCAN ROUTING
   // A selector item for the live pass-2 job waits for the producer, every other item is dropped.
-  assign scan_live = scan_head.job == job_q && !abort_q && !params_q.full_select &&
+  assign scan_live = scan_turn && scan_head.job == job_q && !abort_q && !params_q.full_select &&
       !is_append && state_q inside {ST_QUERY, ST_PASS1, ST_PASS2};
   assign scan_drop = scan_valid && !scan_live;
+
+  // SELECTION STREAMS
+  // Every attend job gets one selection stream, closed by its only item with last set, which for
+  // a full-select job is the abort item. A failed job's stream can outlast its record, and so the
+  // release of its tag, so the live job takes items only once every earlier stream has closed.
+  assign scan_opens = state_q == ST_PREP && !is_append;
+  assign scan_closes = scan_pop && scan_head.last;
+  assign scan_turn = scan_open_q == STREAM_COUNT_BITS'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_open_q <= '0;
+    end else if (scan_opens != scan_closes) begin
+      scan_open_q <= scan_opens ? scan_open_q + STREAM_COUNT_BITS'(1) :
+          scan_open_q - STREAM_COUNT_BITS'(1);
+    end
+  end
 
   // FAILURES
   assign key_fault_event = state_q == ST_PASS2 && !abort_q && !value_turn && fq_key_valid &&

@@ -78,8 +78,9 @@ def read(case, job, bt, cls, addr, length, page=0, part=0, tokens=0, last=0):
 
 
 def attend(case, rng, heads, topk, length, frames, pool, page_list=False, scan=None,
-           read_error=None, list_error=None, list_late=None, lookahead=False):
-    """Adds an attend job. read_error is (class, address, resp) of a burst that fails."""
+           read_error=None, list_error=None, list_late=None, lookahead=False, slow_scan=False):
+    """Adds an attend job. read_error is (class, address, resp) of a burst that fails. With
+    slow_scan the selector offers the job's items at a quarter of the usual rate."""
     job = case.jobs
     case.jobs += 1
     n = (length + 15) // 16
@@ -166,6 +167,8 @@ def attend(case, rng, heads, topk, length, frames, pool, page_list=False, scan=N
     case.put('end', job, status, prefix)
     if lookahead:
         case.put('lookahead', job)
+    if slow_scan:
+        case.put('slow', job)
     return job, bt_addr
 
 
@@ -355,6 +358,19 @@ def build(seed):
         else:
             page, slot = free_rows.pop()
             append(case, rng, append_table, pool, page, slot)
+
+    # An attend fails at its first K burst while the selector still has most of its 256 pages
+    # to send. Its tag is free once its end marker is delivered, and the fourth job after it
+    # takes the same tag while those pages are still coming.
+    reuse_frames = [99] * 300
+    reuse_frames[0] = 100
+    attend(case, rng, 1, 256, 16 * 300, reuse_frames, high_pool, slow_scan=True)
+    attend(case, rng, 1, 4, 40, frames(3), pool)
+    page, slot = free_rows.pop()
+    append(case, rng, append_table, pool, page, slot)
+    attend(case, rng, 2, 4, 16 * 2, frames(2), pool, page_list=True)
+    attend(case, rng, 2, 3, 16 * 12, frames(12), pool, page_list=True)
+    attend(case, rng, 1, 5, 16 * 30, frames(30), pool)
     return case
 
 

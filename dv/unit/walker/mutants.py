@@ -61,7 +61,8 @@ def prepare(out):
         with open(os.path.join(folder, 'tb.f'), 'w') as listing:
             listing.write('-f rtl/common/common.f\n')
             listing.writelines(os.path.join(folder, file) + '\n' for file in FILES)
-            listing.write('dv/checkers/shr_walker_checker.sv\ndv/unit/walker/tb_walker.sv\n')
+            listing.write('rtl/mul_array/shr_mul_pkg.sv\ndv/checkers/shr_walker_checker.sv\n'
+                          'dv/unit/walker/tb_walker.sv\n')
     with open(os.path.join(out, 'names.txt'), 'w') as names:
         names.write('\n'.join(MUTANTS) + '\n')
 

@@ -143,6 +143,7 @@ module tb_walker;
   bit expect_done_seen[MAX_JOBS];
   status_t expect_done[MAX_JOBS];
   bit lookahead[MAX_JOBS];
+  bit slow_scan[MAX_JOBS];
   page_t scans[MAX_JOBS][$];
   read_t expect_reads[$];
   write_t expect_list[$];
@@ -269,6 +270,10 @@ module tb_walker;
           fields = $sscanf(line, "lookahead %h", job) + 1;
           lookahead[job] = 1'b1;
         end
+        "slow": begin
+          fields = $sscanf(line, "slow %h", job) + 1;
+          slow_scan[job] = 1'b1;
+        end
         default: $fatal(1, "unknown vector record: %s", line);
       endcase
       if (fields < 2) $fatal(1, "bad vector record: %s", line);
@@ -281,6 +286,7 @@ module tb_walker;
   int tag_job[JOBS];
   bit tag_busy[JOBS];
   bit attend_ended[MAX_JOBS];
+  bit attend_failed[MAX_JOBS];
   bit scan_sent[MAX_JOBS];
   bit job_failed[MAX_JOBS];
   status_t job_status[MAX_JOBS];
@@ -412,11 +418,13 @@ module tb_walker;
         end
       end
       CLASS_END_ATTEND: begin
-        if (!params[slot.job].full_select && !scan_sent[slot.job]) begin
+        // A marker that finds no scan of its job, full-select jobs included, gets the abort item.
+        if (!scan_sent[slot.job]) begin
           scan_sent[slot.job] = 1'b1;
           scan_queue.push_back('{slot.job, job_t'(slot.job % JOBS), '0, 1'b1, 1'b1});
         end
-        attend_ended[slot.job] = 1'b1;
+        attend_ended[slot.job]  = 1'b1;
+        attend_failed[slot.job] = job_failed[slot.job] || slot.read.status != STATUS_OK;
       end
       CLASS_END_APPEND: begin
         if (job_failed[slot.job] || slot.read.status != STATUS_OK) void'(hazard.delete(slot.job));
@@ -505,7 +513,7 @@ module tb_walker;
         void'(scan_queue.pop_front());
         topk_walker_scan_valid <= 1'b0;
       end else if (!topk_walker_scan_valid && scan_queue.size() != 0 && $urandom_range(
-              0, 3
+              0, slow_scan[scan_queue[0].job] ? 15 : 3
           ) == 0) begin
         topk_walker_scan_valid <= 1'b1;
         topk_walker_scan <= '{
@@ -569,11 +577,14 @@ module tb_walker;
           jobs_finished++;
         end
       end
+      // A failed attend completes on its end marker, while the selector may still be sending
+      // its items. Any other attend completes only after its last selected page.
       for (int tag = 0; tag < JOBS; tag++) begin
         if (tag_busy[tag] && params[tag_job[tag]].opcode == OP_ATTEND &&
-            attend_ended[tag_job[tag]] && !scan_pending(
+            attend_ended[tag_job[tag]] &&
+            (attend_failed[tag_job[tag]] || !scan_pending(
                 tag_job[tag]
-            )) begin
+            ))) begin
           tag_busy[tag] = 1'b0;
           jobs_finished++;
         end
@@ -934,10 +945,13 @@ module tb_walker;
     load_vectors();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    wait (jobs_finished == job_count && slots.size() == 0);
+    wait (jobs_finished == job_count && slots.size() == 0 && scan_queue.size() == 0);
     repeat (2000) @(negedge clk);
     if (summary_b.size() != 0 || list_b.size() != 0 || expect_summary_jobs.size() != 0) begin
       fail("writes or responses left over at the end");
+    end
+    if (u_walker.scan_open_q != '0) begin
+      fail($sformatf("%0d selection streams still open at the end", u_walker.scan_open_q));
     end
     for (int job = 0; job < job_count; job++) check_job(job);
     report_rates();
