@@ -193,8 +193,8 @@ Verification
 ``make test-topk`` runs the unit testbench on score streams from a generator
 that selects the expected pages by sorting in Python (higher score first, NaN
 last, zero signs and subnormals equal, lower page first), or expects the one
-item with ``none`` and ``last`` by the end-marker rules. The 38 jobs cover k
-from 1 to 256, up to 8,187 scored pages, wide random scores with NaN, ±0, ±Inf
+item with ``none`` and ``last`` by the end-marker rules. The 40 jobs cover k
+from 1 to 256, k fields of 0 and 300 (held to 1 and 256), up to 8,187 scored pages, wide random scores with NaN, ±0, ±Inf
 and subnormals, few distinct values, all scores equal, ascending and
 descending streams, back-to-back jobs on all four tags, aborted jobs,
 ``full_select`` jobs, end markers during the scan, jobs whose tag is given to a

@@ -146,6 +146,10 @@ def main():
     plans.append(dict(topk=16, scored=100, kind="wide", abort=40, reuse=1))
     plans.append(dict(topk=10, scored=50, kind="ties", end_mode=END_DURING_SCAN, reuse=1))
     plans.append(dict(topk=3, scored=4, kind="wide", gap_mode=GAP_FAST, reuse=1))
+    # k of 0 or above the heap, as a failed job can read from a tag given to an append or an
+    # invalid descriptor; the selector holds it to 1 to 256.
+    plans.append(dict(topk=0, scored=20, kind="wide", gap_mode=GAP_FAST))
+    plans.append(dict(topk=300, scored=400, kind="wide"))
 
     lines = [str(len(plans))]
     for index, plan in enumerate(plans):
@@ -168,7 +172,7 @@ def main():
             # No scores, so the end marker meets no open job.
             expected = None
         else:
-            expected = select(scores, job["topk"])
+            expected = select(scores, min(max(job["topk"], 1), TOPK_MAX))
         lines.append(job_line(job) + f" {len(scores)}")
         lines.extend(f"{bits:08x}" for bits in scores)
         if expected is None:
