@@ -656,6 +656,27 @@ reads ``VALID`` back as 0.
        model's error responses depend on the address alone, so the failing
        job is predicted with a failing last V beat, and its status is then
        set to the pass-2 block-table code from the Status codes table
+   * - ``top-selection-tag-reuse``
+     - An attend with k = 256 over 2,000 pages (H = 1, no page list) fails in
+       pass 2 at page 0, whose frame ends past 2^40 (``ADDRESS_FAULT``), whose
+       first K beat answers SLVERR or DECERR, or whose pass-2 read of
+       block-table beat 0 does. Three quick jobs follow, so the next attend
+       takes the failed job's tag, then three more and a second attend on the
+       same tag. The quick jobs of a batch are all appends, all descriptors
+       that fail validation (``BAD_OPCODE``, ``BAD_HEADS``, ``BAD_TOPK`` or
+       ``BAD_LENGTH``) or all attends that select every page. Of the two
+       attends on the reused tag one runs pass 1 (n = 12, k = 3) and the
+       other selects every page (n = 6, k = 2), in either order. Its 15
+       batches give each failure each kind of quick job, at a read latency of
+       300 or 40 cycles or drawn per burst from 10 to 150 with R beats
+       interleaved. Every record must hold its job's own status and page
+       count, every attend behind the failed one must write its own page list,
+       read K and V of exactly its selected pages and write its output. After
+       a failing read ``ERR_INFO.JOB`` must hold the failed job's tag, and
+       after an address fault the capture stays empty. The block-table
+       failure is predicted as in ``top-selection-after-failure``. A batch
+       whose jobs are not all complete 40,000 cycles after its doorbell
+       fails, and the block is reset before the next batch
 
 The specification leaves some points open, and these tests take the strict
 reading:

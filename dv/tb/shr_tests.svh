@@ -54,7 +54,7 @@ class shr_tests;
       "ring-full": ring_full();
       "validation", "read-errors", "write-errors", "fatal-halt", "address-fault", "table-end",
       "desc-ring", "comp-ring", "in-flight", "limits", "lengths", "long-context",
-      "selection-after-failure":
+      "selection-after-failure", "selection-tag-reuse":
       shr_error_tests::run_test(env, name);
       "cover-shapes", "cover-wide": shr_coverage_tests::run_test(env, name);
       default: env.scoreboard.error($sformatf("no test named %s", name));

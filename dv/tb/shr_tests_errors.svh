@@ -171,6 +171,7 @@ class shr_error_tests;
       "lengths": tests.lengths();
       "long-context": tests.long_context();
       "selection-after-failure": tests.selection_after_failure();
+      "selection-tag-reuse": tests.selection_tag_reuse();
       default: env.scoreboard.error($sformatf("no error test named %s", test_name));
     endcase
   endtask
@@ -1306,14 +1307,7 @@ class shr_error_tests;
     job = attend(context_, 2, topk, 16 * pages, 1, 1);
     env.memory.read_errors.delete();
     expect_status(job, read_code(SHR_CLASS_VALUE, resp));
-    job.status = read_code(SHR_CLASS_BT_PASS2, resp);
-    job.record[32+:8] = job.status;
-    foreach (job.writes[i]) begin
-      if (job.writes[i].point == SHR_WRITE_COMPLETION) begin
-        job.write_lines[job.writes[i].first_line] = job.record;
-      end
-    end
-    env.model.image.write_line(job.comp_addr, job.record);
+    restate(job, read_code(SHR_CLASS_BT_PASS2, resp));
 
     if (job.selected.size() < 2 || job.selected[1] / 16 != line) begin
       env.scoreboard.error(
@@ -1322,6 +1316,18 @@ class shr_error_tests;
     end
     failure.arm(context_.block_table + 64 * line, 1, resp);
     return job;
+  endfunction
+
+  // Gives a failing job another status, in its record and in the model's ring.
+  function void restate(shr_ref_job job, logic [7:0] status);
+    job.status = status;
+    job.record[32+:8] = status;
+    foreach (job.writes[i]) begin
+      if (job.writes[i].point == SHR_WRITE_COMPLETION) begin
+        job.write_lines[job.writes[i].first_line] = job.record;
+      end
+    end
+    env.model.image.write_line(job.comp_addr, job.record);
   endfunction
 
   // A job behind the failed one lists and reads its whole selection.
@@ -1339,6 +1345,262 @@ class shr_error_tests;
     end
     check(listed && record.reads_complete(), $sformatf(
           "job %0d: %0d pages listed and read after the failed job",
+          job.desc_index,
+          job.selected.size()
+          ));
+  endfunction
+
+  // SELECTION AFTER A TAG IS REUSED
+  // An attend with k = 256 over 2,000 pages fails in pass 2 at page 0, with
+  // almost all of its selection still to come from the selector. Three quick
+  // jobs take the other tags, so the next attend gets the failed job's tag,
+  // and three more give that tag to a second attend. Every job behind the
+  // failed one must end with its own record, and every attend must list, read
+  // and attend over exactly its own selection.
+  localparam int REUSE_PAGES = 2000;
+  localparam int REUSE_TOPK = 256;
+  localparam int REUSE_WATCHDOG = 40000;  // cycles from a batch's doorbell
+
+  // failure of the long attend
+  localparam int REUSE_FRAME = 0;  // page 0's frame ends past 2^40
+  localparam int REUSE_KEY = 1;  // first K beat of page 0 fails
+  localparam int REUSE_TABLE = 2;  // pass-2 read of block-table beat 0 fails
+
+  // quick jobs
+  localparam int QUICK_INVALID = 0;
+  localparam int QUICK_APPEND = 1;
+  localparam int QUICK_FULL = 2;
+  localparam string QUICK_NAMES[3] = '{"invalid", "append", "full-selection"};
+
+  // Failure, response, quick jobs, read latency, per-burst latency limit (0
+  // for a fixed latency) and whether the first attend on the reused tag
+  // selects every page.
+  localparam int REUSE_BATCHES = 15;
+  localparam int REUSE_ARRANGEMENTS[REUSE_BATCHES][6] = '{
+      '{REUSE_FRAME, 0, QUICK_INVALID, 300, 0, 0},
+      '{REUSE_FRAME, 0, QUICK_APPEND, 40, 0, 1},
+      '{REUSE_FRAME, 0, QUICK_FULL, 10, 150, 0},
+      '{REUSE_KEY, SLVERR, QUICK_INVALID, 40, 0, 0},
+      '{REUSE_KEY, SLVERR, QUICK_APPEND, 10, 150, 0},
+      '{REUSE_KEY, SLVERR, QUICK_FULL, 300, 0, 1},
+      '{REUSE_KEY, DECERR, QUICK_INVALID, 10, 150, 0},
+      '{REUSE_KEY, DECERR, QUICK_APPEND, 300, 0, 1},
+      '{REUSE_KEY, DECERR, QUICK_FULL, 40, 0, 0},
+      '{REUSE_TABLE, SLVERR, QUICK_INVALID, 300, 0, 0},
+      '{REUSE_TABLE, SLVERR, QUICK_APPEND, 40, 0, 0},
+      '{REUSE_TABLE, SLVERR, QUICK_FULL, 10, 150, 1},
+      '{REUSE_TABLE, DECERR, QUICK_INVALID, 40, 0, 0},
+      '{REUSE_TABLE, DECERR, QUICK_APPEND, 10, 150, 1},
+      '{REUSE_TABLE, DECERR, QUICK_FULL, 300, 0, 0}
+  };
+
+  task selection_tag_reuse();
+    shr_burst_error table_error;
+    table_error = new();
+    env.axi_memory.source = table_error;
+    env.watchdog_cycles = REUSE_WATCHDOG;
+    for (int batch = 0; batch < REUSE_BATCHES; batch++) begin
+      tag_reuse_batch(batch, table_error);
+    end
+    env.axi_memory.source = null;
+  endtask
+
+  task tag_reuse_batch(int batch, shr_burst_error table_error);
+    int failure;
+    logic [1:0] resp;
+    int quick;
+    bit full_first;
+    int tag;
+    string latency;
+    shr_context failing;
+    shr_ref_job failed;
+    shr_ref_job quick_jobs[$];
+    shr_ref_job reusing[$];
+    longint unsigned start;
+
+    failure = REUSE_ARRANGEMENTS[batch][0];
+    resp = 2'(REUSE_ARRANGEMENTS[batch][1]);
+    quick = REUSE_ARRANGEMENTS[batch][2];
+    env.axi_memory.read_latency = REUSE_ARRANGEMENTS[batch][3];
+    env.axi_memory.read_latency_max = REUSE_ARRANGEMENTS[batch][4];
+    env.axi_memory.interleave = REUSE_ARRANGEMENTS[batch][4] > 0;
+    full_first = REUSE_ARRANGEMENTS[batch][5] != 0;
+
+    // the failing attend, then two rounds of three quick jobs and an attend
+    tag = (env.scoreboard.records.size() + env.unrung.size()) % 4;
+    start = env.axi.cycle;
+    failed = reuse_failing_attend(failure, resp, table_error, failing);
+    for (int round = 0; round < 2; round++) begin
+      for (int index = 0; index < 3; index++) begin
+        quick_jobs.push_back(quick_job(quick, batch, 3 * round + index));
+      end
+      reusing.push_back(reusing_attend(full_first ^ round[0], batch));
+    end
+    if (env.axi_memory.read_latency_max > 0) begin
+      latency =
+          $sformatf("%0d to %0d", env.axi_memory.read_latency, env.axi_memory.read_latency_max);
+    end else begin
+      latency = $sformatf("%0d", env.axi_memory.read_latency);
+    end
+    $display(
+        "%s: batch %0d: job %0d (tag %0d) ends with status %02h, %s quick jobs, read latency %s",
+        env.test_name, batch, failed.desc_index, tag, failed.status, QUICK_NAMES[quick], latency);
+    $display("%s: batch %0d: jobs %0d and %0d take tag %0d, the %s first", env.test_name, batch,
+             reusing[0].desc_index, reusing[1].desc_index, tag,
+             full_first ? "full selection" : "pass-1 attend");
+    env.run_batch();
+
+    // records, selections and outputs
+    check_reuse_job(batch, "failed", failed);
+    foreach (quick_jobs[i]) check_reuse_job(batch, "quick", quick_jobs[i]);
+    foreach (reusing[i]) check_reuse_job(batch, "same-tag", reusing[i]);
+    check(ports.writes_in(failing.output_addr, 256, start) == 0, $sformatf(
+          "batch %0d: no output of the failed job", batch));
+    if (failure == REUSE_TABLE) begin
+      check(table_error.hits == 1, $sformatf(
+            "batch %0d: %0d failing pass-2 reads of block-table beat 0", batch, table_error.hits));
+    end
+    table_error.arm(0, 0, 2'b00);
+    env.memory.read_errors.delete();
+
+    // A job that never ends holds the job table, so the next batch starts
+    // from a reset.
+    if (env.scoreboard.pending_jobs() > 0) begin
+      env.reset();
+      env.configure();
+      env.axi.jobs_pending <= 1'b0;
+      env.monitor.error_seen = 0;
+      ports.write_error_seen = 0;
+    end else if (failure == REUSE_FRAME) begin
+      check_capture_empty($sformatf("batch %0d", batch));
+    end else begin
+      check_read_capture(failure == REUSE_KEY ? SHR_CLASS_KEY : SHR_CLASS_BT_PASS2, resp);
+      env.registers.check(SHR_REG_ERR_INFO, 32'(tag) << 4, 32'h0000_0030);
+      clear_capture();
+    end
+  endtask
+
+  // H = 1 without the page list. Page 0 is selected whatever pass 1 finds,
+  // so its K is the first K read of pass 2.
+  function shr_ref_job reuse_failing_attend(
+      int failure, logic [1:0] resp, shr_burst_error table_error, output shr_context context_);
+    shr_ref_job job;
+    context_ = env.new_context(REUSE_PAGES, 1, 16 * REUSE_PAGES, SUMMARY_RANDOM);
+    case (failure)
+      REUSE_FRAME: begin
+        env.memory.write_word(context_.block_table, 32'hffff_fff0);
+        job = attend(context_, 1, REUSE_TOPK, 16 * REUSE_PAGES);
+        expect_status(job, 8'h08);
+      end
+      REUSE_KEY: begin
+        env.memory.add_read_error(context_.frame_addr(0), 64, resp);
+        job = attend(context_, 1, REUSE_TOPK, 16 * REUSE_PAGES);
+        expect_status(job, read_code(SHR_CLASS_KEY, resp));
+      end
+      default: begin
+        // The model cannot fail the pass-2 read of a beat that pass 1 read
+        // without error, so it predicts a failing last V beat instead.
+        env.memory.add_read_error(context_.frame_addr(REUSE_PAGES - 1) + 8192 - 64, 64, resp);
+        job = attend(context_, 1, REUSE_TOPK, 16 * REUSE_PAGES);
+        env.memory.read_errors.delete();
+        expect_status(job, read_code(SHR_CLASS_VALUE, resp));
+        restate(job, read_code(SHR_CLASS_BT_PASS2, resp));
+        table_error.arm(context_.block_table, 1, resp);
+      end
+    endcase
+    return job;
+  endfunction
+
+  // An append, a descriptor that fails validation or an attend that selects
+  // every page, each on a small context of its own.
+  function shr_ref_job quick_job(int kind, int batch, int index);
+    logic [7:0] invalid_status[4] = '{8'h01, 8'h02, 8'h03, 8'h04};
+    shr_context context_;
+    shr_descriptor descriptor;
+    shr_ref_job job;
+    int pages;
+    int heads;
+    int rule;
+    case (kind)
+      QUICK_APPEND: begin
+        context_ = env.new_context(8, 1, 128, SUMMARY_RANDOM);
+        job = append(context_, 1 + index, (5 * index + batch) % 16);
+        expect_status(job, 8'h00);
+      end
+      QUICK_FULL: begin
+        pages = 1 + index % 3;
+        heads = 1 + (index + batch) % 4;
+        context_ = env.new_context(pages, heads, 16 * pages - index, SUMMARY_RANDOM);
+        job = attend(context_, heads, 1 + index % 2, 16 * pages - index, 1);
+        expect_status(job, 8'h00);
+      end
+      default: begin
+        rule = (index + batch) % 4;
+        context_ = env.new_context(8, 1, 128, SUMMARY_RANDOM);
+        descriptor = env.attend_descriptor(context_, 1, 2, 128);
+        descriptor.page_list = 0;
+        case (rule)
+          0: descriptor.opcode = 4'd0;
+          1: descriptor.heads = 3'd0;
+          2: descriptor.topk = 9'd0;
+          default: descriptor.length = 18'd0;
+        endcase
+        job = env.post(descriptor);
+        expect_status(job, invalid_status[rule]);
+      end
+    endcase
+    return job;
+  endfunction
+
+  // n = 12 with k = 3, or n = 6 with k = 2 so that every page is selected.
+  function shr_ref_job reusing_attend(bit full, int batch);
+    shr_context context_;
+    shr_ref_job job;
+    int pages;
+    int heads;
+    pages = full ? 6 : 12;
+    heads = 1 + batch % 2;
+    context_ = env.new_context(pages, heads, 16 * pages - batch % 16, SUMMARY_RANDOM);
+    job = attend(context_, heads, full ? 2 : 3, 16 * pages - batch % 16, 1, 1);
+    expect_status(job, 8'h00);
+    return job;
+  endfunction
+
+  // The record in the ring, and for a good attend its page list, its pass-2
+  // reads and its output.
+  function void check_reuse_job(int batch, string role, shr_ref_job job);
+    shr_job_record record;
+    shr_line_t line;
+    bit written;
+    record = record_of(job);
+    if (record == null || !record.completed) begin
+      env.scoreboard.error($sformatf(
+                           "batch %0d: %s job %0d never completed", batch, role, job.desc_index));
+      return;
+    end
+    line = env.memory.read_line(job.comp_addr);
+    check(line[32+:8] == job.status && line[64+:14] == 14'(job.reported_pages), $sformatf(
+          "batch %0d: %s job %0d: record status %02h with %0d pages (expected %02h with %0d)",
+          batch,
+          role,
+          job.desc_index,
+          line[32+:8],
+          line[64+:14],
+          job.status,
+          job.reported_pages
+          ));
+    if (!job.is_attend() || job.status != 8'h00) return;
+    written = 1;
+    foreach (job.writes[i]) begin
+      if ((job.writes[i].point == SHR_WRITE_PAGE_LIST || job.writes[i].point == SHR_WRITE_OUTPUT)
+          && !record.write_seen[i]) begin
+        written = 0;
+      end
+    end
+    check(written && record.reads_complete(), $sformatf(
+          "batch %0d: %s job %0d: %0d pages listed, read and attended",
+          batch,
+          role,
           job.desc_index,
           job.selected.size()
           ));

@@ -49,6 +49,7 @@ TOP_TEST_SEEDS := \
   lengths:51 \
   long-context:52 \
   selection-after-failure:53 \
+  selection-tag-reuse:54 \
   power:33 \
   cover-shapes:71 \
   cover-wide:72 \
