@@ -462,3 +462,33 @@ Findings on the built blocks, fixed in the constraints, the RTL or the tests.
        stop for that halt alone. ``top-fatal-sleep`` keeps the 3-edge bound
        on the known-issue list
      - ``top-fatal``, ``top-fatal-sleep``
+   * - I4
+     - An attend failing on a pass-2 block-table read with most of its
+       selection unused, and a short attend behind it: a dropped item of the
+       failed job with ``last`` moved the short job's page producer past its
+       own selection, which ended with status 0 and an output over the wrong
+       pages
+     - Critical
+     - Only the items that the producer takes move its stage
+     - ``top-selection-after-failure``, the walker checker's producer
+       assertions
+   * - I5
+     - An attend failing early in pass 2 with a long selection, three quick
+       jobs and then an attend on its tag: the failed job's record freed the
+       tag while the selector still sent its items, which the new job took
+       as its own
+     - Critical
+     - The walker counts open selection streams and takes items only for
+       the oldest, and the selector answers every end marker with no job
+       open with one abort item, so each attend job has exactly one item
+       with ``last``
+     - ``top-selection-tag-reuse``, ``test-walker``, ``test-topk``, the
+       walker and selector checkers' stream assertions
+   * - I6
+     - A marker or a failed job's first score waiting behind a long scan
+       read ``full_select`` and k of the tag's next job: a stray or missing
+       abort item, and with a k field of 0 a scan that never ends
+     - Critical
+     - The marker rules read nothing from the job table, and k is held to 1
+       to 256 when a job opens
+     - ``top-selection-tag-reuse``, ``test-topk`` (k fields of 0 and 300)
