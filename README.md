@@ -317,14 +317,14 @@ or B response, against a bound of three.
 | Engine's deliberate test bugs | `make mutants-attn` | 30 of 30 killed |
 | Quantizer's deliberate test bugs | `make mutants-kvq` | 27 of 30 killed, M26 proved equivalent by eqy, M13 and M29 waived as equivalent |
 | Sampler's deliberate test bugs | `make mutants-topp` | 28 of 30 killed, M28 and M30 proved equivalent by eqy, none waived |
-| Proofs | `make formal` | 23 of 23 (10 engine, 8 quantizer, 5 sampler), 69 s and 55 s |
-| Lines and branches, engine units | `make coverage` | 99.5% of lines (2,544 of 2,557), 99.0% of branches (3,904 of 3,943) |
+| Proofs | `make formal` | 23 of 23 (10 engine, 8 quantizer, 5 sampler), 85 s and 62 s |
+| Lines and branches, engine units | `make coverage` | 99.6% of lines (2,553 of 2,564), 99.1% of branches (3,918 of 3,952) |
 | Lines and branches, quantizer units | `make coverage` | 100.0% of lines (1,156), 99.9% of branches (1,173 of 1,174) |
 | Lines and branches, sampler units | `make coverage` | 99.8% of lines (1,748 of 1,752), 99.8% of branches (1,880 of 1,883) |
 | Cover-point bins at their goals | `make coverage`, `make test` | engine 126 of 126, quantizer 127 of 127, sampler 85 of 85 |
 
 Every engine unit is at 95% or more of its lines and branches; the lowest is the
-multiply array's branches at 95.0%. Every quantizer unit is at 100% of its
+multiply array's branches at 96.5%. Every quantizer unit is at 100% of its
 lines and all but one at 100% of its branches (see the known issues). Three
 default arms that cannot run are excluded, one in the engine's top-k selector
 and two in the common cells that both blocks use, each with its reason in
@@ -336,7 +336,8 @@ sampler unit is at 98% or more of its lines and branches, with no exclusion
 of its own; the lowest is the stream reader's lines at 98.0%, where
 Verilator counts three arms of a function that do run as not covered (see
 the known issues). CI (`.ci/run`) ran all four commands for the three blocks
-in 44 minutes on a shared 8-core machine, against an aim of half an hour.
+in 55 minutes on a shared 8-core machine, beside `make power`, against an aim
+of half an hour.
 
 ### Implementation
 
@@ -346,11 +347,11 @@ corner, and the target fails on a negative slack in the path report at
 
 | Figure | Engine (`make synth`) | Quantizer (`make synth-kvq`) |
 |---|---|---|
-| Cells | 976,647 | 138,617 |
-| Registers | 192,091 | 36,276 |
-| Area | 148,507 um² | 44,984 um² |
+| Cells | 978,025 | 138,617 |
+| Registers | 192,096 | 36,276 |
+| Area | 148,589 um² | 44,984 um² |
 | Macros | 4 × fakeram7_256x256, 2 × fakeram7_128x64 | 16 × fakeram7_64x256 |
-| Worst slack of the path report | +117.8 ps, an FP32 adder's alignment stage in the softmax unit | +294.6 ps, the page reader's source frame address |
+| Worst slack of the path report | +68.1 ps, an FP32 adder's alignment stage in the multiply array | +294.6 ps, the page reader's source frame address |
 
 Layout (`make pnr`) runs the engine's units one at a time, each at full size,
 at the slow (WC) and fast (BC) corners at 2,500 ps, from the unit netlists of
@@ -364,10 +365,10 @@ its RTL.
 | Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Routed proof |
 |---|---|---|---|---|---|---|
 | Front end | 17,873 | +452.6 | +42.4 | +580.5 | +17.9 | proved |
-| Page walker | 64,249 | +601.9 | +24.2 | +851.3 | +18.4 | proved |
+| Page walker | 64,821 | +594.4 | +51.4 | +845.4 | +18.7 | proved |
 | AXI engine | 79,316 | +419.9 | +46.2 | +842.0 | +11.1 | proved |
 | Multiply array | 521,115 | +605.0 | +24.0 | +803.8 | +5.5 | proved |
-| Top-k selector | 34,816 | +534.6 | +48.7 | +870.5 | +19.7 | proved |
+| Top-k selector | 34,843 | +512.5 | +45.9 | +879.3 | +18.0 | proved |
 | Softmax unit | 75,349 | +509.6 | +59.1 | +840.7 | +18.1 | proved |
 | Output unit | 309,590 | +668.1 | +7.6 | +829.4 | +7.0 | proved |
 
@@ -433,28 +434,27 @@ cycles in pass 1, 1,000 in pass 2, and 32 idle cycles after the completion
 interrupt, with every unit clock stopped). The job average weights the windows
 by the job's measured cycles: 66,268 in pass 1, 34,199 in pass 2, and the
 other 1,863 at idle power. The figures leave out the clock tree, all wires,
-the top level's 181 cells (the six unit clock gates among them) and glitches.
-The run takes about 90 minutes, most of it in the multiply array's reports.
+the top level's 185 cells (the six unit clock gates among them) and glitches.
+`make -j6 power` takes about 90 minutes, most of it in the multiply array's
+reports.
 Figures in mW:
 
 | Unit | Pass 1 | Pass 2 | Idle | Job average |
 |---|---|---|---|---|
-| Multiply array | 86.12 | 86.36 | 0.868 | 84.65 |
-| Output unit | 18.97 | 34.65 | 0.523 | 23.87 |
-| AXI engine | 11.48 | 11.39 | 0.619 | 11.25 |
-| Softmax unit | 5.78 | 7.38 | 0.129 | 6.21 |
-| Top-k selector | 5.25 | 5.27 | 0.320 | 5.17 |
-| Page walker | 5.17 | 5.10 | 0.107 | 5.05 |
-| Front end | 1.39 | 1.40 | 1.391 | 1.39 |
-| Engine, sum of units | 134.16 | 151.55 | 3.96 | 137.60 |
+| Multiply array | 86.87 | 86.32 | 0.870 | 85.12 |
+| Output unit | 18.95 | 34.63 | 0.522 | 23.86 |
+| AXI engine | 11.44 | 11.40 | 0.618 | 11.23 |
+| Softmax unit | 5.78 | 7.37 | 0.129 | 6.21 |
+| Top-k selector | 5.26 | 5.28 | 0.320 | 5.17 |
+| Page walker | 5.17 | 5.10 | 0.108 | 5.05 |
+| Front end | 1.41 | 1.41 | 1.406 | 1.41 |
+| Engine, sum of units | 134.87 | 151.52 | 3.97 | 138.05 |
 
 These engine figures are of the `make synth` netlist of the RTL of commit
-7dee6d6 (976,600 cells). The power figures of all three blocks have not been
-measured on the RTL of commit bcfbcde, in which each front end gained 44
-registers for its APB write target and data.
+e768540 (978,025 cells).
 
 `make power-kvq` does the same for the quantizer on the `make synth-kvq`
-netlist of the release RTL (136,335 cells), from two windows of the standard quantize job (1,000 cycles in the
+netlist of the RTL of commit 7dee6d6 (136,335 cells), from two windows of the standard quantize job (1,000 cycles in the
 page stream, and 32 idle cycles after the job with every unit clock stopped).
 The job average weights the stream window by the 263,603 cycles from the first
 page beat to the last and the other 1,133 at idle power. The figures leave out
@@ -490,23 +490,41 @@ edge whatever the enables. Figures in mW:
 | Stream reader | 0.17 | 0.17 | 0.17 | 0.17 | 0.003 | 0.17 |
 | Sampler, sum of units | 54.18 | 91.06 | 88.20 | 88.72 | 4.219 | 79.63 |
 
+The quantizer's and the sampler's figures are of netlists from before commit
+bcfbcde, which adds 44 registers to each front end for its APB write target
+and data.
+
 `syn/README.rst` has the method and what each figure annotates.
 
 ## Known issues
 
 All blocks:
 
-- CI runs past its aim of half an hour: 44 minutes for the four commands on
-  a shared 8-core machine.
+- CI runs past its aim of half an hour: 55 minutes for the four commands on
+  a shared 8-core machine, with `make power` running beside it.
 
 Engine:
 
-- The timing margin is modest. `make synth` passes with +117.8 ps in an FP32
-  adder's alignment stage of the softmax unit, and the whole design's layout
-  estimate is +1.2 ps. Synthesis builds the paths between registers for 85% of the
-  period to reach this, while the constraints keep 2,500 ps; with the tool's
-  default settings the path report of an earlier build was −306 ps. The
-  output unit's hold slack after layout is thin, +7.0 ps at BC.
+- The timing margin is modest. `make synth` passes with +68.1 ps in an FP32
+  adder's alignment stage of the multiply array, and the whole design's
+  layout estimate is +1.1 ps. Synthesis builds the paths between registers
+  for 85% of the period to reach this, while the constraints keep 2,500 ps;
+  with the tool's default settings the path report of an earlier build was
+  −306 ps. Hold slack after layout is thin in the multiply array and the
+  output unit, +5.5 ps and +7.0 ps at BC (`make pnr`).
+- The random mixes seldom give a failed attend's tag to a new attend while
+  the selector is still sending the failed job's selection. That order is
+  covered by `top-selection-after-failure` and `top-selection-tag-reuse`.
+  Both tests predict a pass-2 block-table read that fails where pass 1 read
+  the same beat without error by overriding the failed job's status, because
+  the model's read errors depend on the address alone.
+- The selector holds k to 1 to 256 for a failed job whose tag has already
+  passed to an append or an invalid descriptor (a k field of 0 or above 256).
+  Only the unit test (`make test-topk`) reaches that case; no top-level test
+  does.
+- The walker's bound of 12 open selection streams comes from reasoning over
+  the tags and the queues that can hold an end marker. Its checker asserts
+  it, and no test comes near it.
 - The units have not been assembled into one layout, so the paths between
   units are covered only by the port budgets of the constraints. No DRC or
   LVS deck has been run on the GDS beyond the router's own checks.
