@@ -1299,21 +1299,29 @@ class shr_error_tests;
       end
     end
 
-    // The model's responses depend on the address alone, so it cannot fail a
-    // pass-2 read of a beat that pass 1 read without error. The job is
-    // predicted with its last V beat failing instead, which keeps every read
-    // and no output, and then given the status of the pass-2 block-table read.
-    env.memory.add_read_error(context_.frame_addr(pages - 1) + 8192 - 64, 64, resp);
-    job = attend(context_, 2, topk, 16 * pages, 1, 1);
-    env.memory.read_errors.delete();
-    expect_status(job, read_code(SHR_CLASS_VALUE, resp));
-    restate(job, read_code(SHR_CLASS_BT_PASS2, resp));
-
+    job = table_failing_attend(context_, 2, topk, 16 * pages, 1, 1, line, resp, failure);
     if (job.selected.size() < 2 || job.selected[1] / 16 != line) begin
       env.scoreboard.error(
           $sformatf("job %0d: first scored page selected is not on beat %0d", job.desc_index, line
           ));
     end
+    return job;
+  endfunction
+
+  // An attend whose one-beat pass-2 read of block-table beat line fails. The
+  // model's responses depend on the address alone, so it cannot fail a pass-2
+  // read of a beat that pass 1 read without error. The job is predicted with
+  // its last V beat failing instead, which keeps every read and no output,
+  // and then given the status of the pass-2 block-table read.
+  function shr_ref_job table_failing_attend(shr_context context_, int heads, int topk, int length,
+                                            bit page_list, bit irq, int line, logic [1:0] resp,
+                                            shr_burst_error failure);
+    shr_ref_job job;
+    env.memory.add_read_error(context_.frame_addr(context_.pages - 1) + 8192 - 64, 64, resp);
+    job = attend(context_, heads, topk, length, page_list, irq);
+    env.memory.read_errors.delete();
+    expect_status(job, read_code(SHR_CLASS_VALUE, resp));
+    restate(job, read_code(SHR_CLASS_BT_PASS2, resp));
     failure.arm(context_.block_table + 64 * line, 1, resp);
     return job;
   endfunction
@@ -1498,14 +1506,8 @@ class shr_error_tests;
         expect_status(job, read_code(SHR_CLASS_KEY, resp));
       end
       default: begin
-        // The model cannot fail the pass-2 read of a beat that pass 1 read
-        // without error, so it predicts a failing last V beat instead.
-        env.memory.add_read_error(context_.frame_addr(REUSE_PAGES - 1) + 8192 - 64, 64, resp);
-        job = attend(context_, 1, REUSE_TOPK, 16 * REUSE_PAGES);
-        env.memory.read_errors.delete();
-        expect_status(job, read_code(SHR_CLASS_VALUE, resp));
-        restate(job, read_code(SHR_CLASS_BT_PASS2, resp));
-        table_error.arm(context_.block_table, 1, resp);
+        job = table_failing_attend(context_, 1, REUSE_TOPK, 16 * REUSE_PAGES, 0, 0, 0, resp,
+                                   table_error);
       end
     endcase
     return job;
